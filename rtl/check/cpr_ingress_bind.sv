@@ -1,0 +1,43 @@
+// =============================================================================
+// cpr_ingress_bind.sv : attaches the input port checker
+// =============================================================================
+
+bind cpr_ingress cpr_ingress_check u_ingress_check (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .s_axis_tvalid      (s_axis_tvalid),
+  .s_axis_tready      (s_axis_tready),
+  .s_axis_tdata       (s_axis_tdata),
+  .s_axis_tkeep       (s_axis_tkeep),
+  .s_axis_tlast       (s_axis_tlast),
+  .lookup_req_valid   (lookup.req_valid),
+  .lookup_req_ready   (lookup.req_ready),
+  .lookup_req_source  (lookup.req_source),
+  .lookup_req_group   (lookup.req_group),
+  .lookup_req_seq     (lookup.req_seq),
+  .lookup_rsp_valid   (lookup.rsp_valid),
+  .slot_req_valid     (slot.req_valid),
+  .slot_req_stream    (slot.req_stream),
+  .slot_req_port      (slot.req_port),
+  .slot_req_flags     (slot.req_flags),
+  .slot_grant         (slot.grant),
+  .slot_grant_slot    (slot.grant_slot),
+  .write_valid        (write.valid),
+  .write_ready        (write.ready),
+  .write_slot         (write.slot),
+  .write_beat         (write.beat),
+  .write_data         (write.data),
+  .write_last         (write.last),
+  .write_release_slot (write.release_slot),
+  .commit_valid       (commit.valid),
+  .commit_ready       (commit.ready),
+  .commit_stream      (commit.stream),
+  .commit_seq         (commit.seq),
+  .commit_slot        (commit.slot),
+  .commit_rsp_valid   (commit.rsp_valid),
+  .commit_rsp_result  (commit.rsp_result),
+  .fifo_push          (fifo_push),
+  .fifo_pop           (fifo_pop),
+  .fifo_full          (fifo_full),
+  .fifo_valid         (fifo_valid)
+);
