@@ -1,0 +1,326 @@
+=================================
+Campobasso-PR Microarchitecture
+=================================
+
+1 Block structure
+=================
+
+The router core (cpr_core) contains four ingress units, four egress units and
+one each of remap, stream, buffer and control. The top level (cpr_top)
+instantiates the core at full size with flat ports. Every size is a parameter
+of the core, and the small build (two ports, four streams, four-position
+windows, eight slots) is used for proofs. The behaviour at the ports is
+defined in the Campobasso-PR Interface Specification, and this document
+describes how the units share it.
+
+::
+
+    s0..s3 --> cpr_ingress x4 --lookup--> cpr_remap <-- table, commit -- cpr_ctrl <-- APB4
+                 |      |                    | routes, G, epoch           |
+                 |      +--commit--> cpr_stream <--release-- cpr_egress x4 --> m0..m3
+                 | slot, write               |                  | read, free
+                 +-------------> cpr_buffer <-------------------+        irq <-- cpr_ctrl
+
+2 Units
+=======
+
+Each unit owns the state listed below. No state is shared except through the
+unit interfaces of section 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Owns
+   * - cpr_ingress (x4)
+     - header checks and pipelined checksum, framing against tlast and tkeep,
+       lookup request, slot request and admission bound, ingress FIFO of 16
+       beats, beat writes, commit of the finished packet, release_slot tokens
+   * - cpr_remap
+     - table RAMs (active and shadow), route records of both copies, dirty
+       vector, station sequence G and resync state, commit arming, boundary,
+       epoch, retirement and copy-back, table clear after reset
+   * - cpr_stream
+     - 64 stream contexts (NE, held bitmap, F, flush point, route selection),
+       slot pointer RAM, tick prescaler and G record, expiry, classification,
+       releasable vectors, release responses, flush
+   * - cpr_buffer
+     - eight packet banks, port-to-bank schedule, write and read staging
+       FIFOs, free list, per-slot owner and user flags, stream and output caps
+   * - cpr_egress (x4)
+     - round-robin pick over releasable streams, header rewrite and checksum,
+       fill packets, payload reads, output FIFO of 16 beats, output disable,
+       stall detection
+   * - cpr_ctrl
+     - APB4 slave, configuration registers, commands, counters, interrupt
+       causes and irq
+
+3 Unit interfaces
+=================
+
+Units are connected by SystemVerilog interfaces with modports, one file each.
+They are listed below with the direction of their requests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Interface
+     - From, to
+     - Use
+   * - cpr_lookup_if
+     - ingress, remap
+     - one lookup outstanding per input (source, group, s), answered with
+       routed, unrouted, sequence error, late or duplicate, and the stream
+       and port
+   * - cpr_early_if
+     - remap, stream
+     - early late and duplicate check of a routed lookup, answered in the
+       cycle of the query from the flop context
+   * - cpr_slot_if
+     - ingress, buffer
+     - slot request held until granted or withdrawn, with stream, port and
+       user flags for the owner record
+   * - cpr_write_if
+     - ingress, buffer
+     - in-order beat writes (slot, beat, last) and release_slot tokens
+   * - cpr_commit_if
+     - ingress, stream
+     - commit of a finished packet (stream, s, slot), answered in order with
+       held, late, duplicate or overrun
+   * - cpr_release_if
+     - stream, egress
+     - releasable vector per output, release request, and a response with
+       slot or fill marker, sequence, route and epoch
+   * - cpr_read_if
+     - egress, buffer
+     - in-order beat reads, user flag lookup for a slot, and slot frees
+   * - cpr_route_if
+     - remap, stream
+     - route records of both copies, armed, B, E, arm, retire and re-base
+       pulses, G, and the retire condition back from the stream unit
+   * - cpr_table_if
+     - ctrl, remap
+     - APB table accesses, commit command and status
+   * - cpr_flush_if
+     - ctrl, stream
+     - flush command, acknowledge with error, running flag
+
+Event pulses for counters and interrupt causes travel from every unit to
+cpr_ctrl as packed structs, not as interfaces.
+
+4 Packet path
+=============
+
+The ingress checks the header in the cycles after the header beat, with the
+16-word ones'-complement sum split over two adder stages. A good header is
+looked up in cpr_remap, and a routed packet asks cpr_buffer for a slot for its
+stream and output. Payload beats keep flowing into the 16-beat ingress FIFO
+while the lookup and the grant complete, so an input takes one beat per cycle
+when slots are available. tready drops only when this FIFO is full. Beats then
+go to the buffer write port with their slot, beat index and a last flag.
+
+The packet is committed to cpr_stream in the cycle after its last beat has
+been taken from the input and handed to the write port. A held packet is
+done. For a late, duplicate or overrun answer the ingress sends a
+release_slot token behind its last staged beat. An early drop (unrouted,
+sequence error, late or duplicate) requests no slot and discards the beats to
+tlast.
+
+The egress picks a stream whose head is releasable and routed to its output,
+and cpr_stream answers with the slot or a fill marker, the sequence, the route
+and the epoch. The egress builds the header, queues it, reads the payload (or
+zeros) into its 16-beat output FIFO, and frees the slot after its last beat
+is read. The header leaves only when beat 0 sits in the FIFO behind it, which
+a fill always meets. The next packet is picked and read while the current one
+leaves, so packets leave back to back.
+
+5 Buffer banks and schedule
+===========================
+
+The payload of a slot is striped across eight single-port banks of
+1,024 x 256 bits. Beat i of slot n sits in bank i mod 8 at address
+4n + i div 8, so each bank is 4 x NUM_SLOTS deep. In cycle t, write port p
+owns bank (p + t) mod 8 and read port p owns bank (p + 4 + t) mod 8. The
+eight ports therefore never meet on a bank and no arbitration is needed. A
+beat waits in the staging FIFO of its port until its bank comes round, at most
+seven cycles, after which a port moves one beat per cycle. Eight entries per
+write FIFO cover the worst realignment.
+
+A packet may be committed before its last beats reach their banks. A read of
+beat i still follows its write, because a reader starts at beat 0 at least a
+pipeline depth after the commit and a writer waits at most seven cycles. A
+checker asserts this per slot and beat.
+
+The free list grants at most one slot per cycle, round-robin over the inputs.
+A grant needs a free slot and the stream and output below their caps, counted
+from the owner record of each slot. A slot returns to the free list only when
+a free was asked for it and its staged writes are complete, that is when its
+last beat has been written or a release_slot token of its write port has
+passed. Frees that arrive together wait in short queues.
+
+6 Stores
+========
+
+RAMs are reached only through the wrappers cpr_ram_sp and cpr_ram_1r1w, which
+map an array of more than 4,096 bits to IHP SG13G2 SRAM macros and tie off
+their test pins. The stores are listed below, and every other store is made of
+flip-flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 26 38
+
+   * - Store
+     - Unit
+     - Size
+     - Implementation
+   * - Packet banks
+     - cpr_buffer
+     - 8 x 1,024 x 256 bits
+     - 4 x RM_IHPSG13_1P_1024x64 per bank
+   * - Remap table, two copies
+     - cpr_remap
+     - 2 x 1,024 x 32 bits
+     - 1 x RM_IHPSG13_1P_1024x32 per copy
+   * - Slot pointers
+     - cpr_stream
+     - 64 x 16 x 8 bits
+     - 1R1W, RM_IHPSG13_2P_1024x16
+   * - G record
+     - cpr_stream
+     - 1,024 x 32 bits
+     - RM_IHPSG13_1P_1024x32
+   * - Route records, slot owners and flags, stream contexts, dirty vector
+     - several
+     - each under 4,096 bits
+     - flip-flops
+
+Read data is valid in the cycle after the read and is registered before any
+further logic, because the SRAM clock-to-output time is 7.4 ns of the 15.6 ns
+cycle at the slow corner.
+
+7 Remap pipeline
+================
+
+Lookups from the four inputs are taken round-robin, one per cycle. The update
+of G, the resync count and the choice of table copy for the sequence are made
+in the first stage, in lookup order. Arming and re-base are placed between two
+lookups at that stage, so no lookup is split across an arm. The table RAM of
+the chosen copy is then read and its output registered, the early check is
+asked of cpr_stream, and the answer returns to the input.
+
+Route records of both copies are flops, updated with each accepted shadow
+write and swapped at retirement. The write rule of the Campobasso-PR Interface
+Specification, section 10.1, keeps at most one valid entry per stream and
+copy, so a record always equals its entry. A 1,024-bit dirty vector marks the
+entries written since the last commit, and after the swap only those are
+copied back, in cycles without a lookup on that RAM. After reset both copies
+are cleared in 1,024 cycles before any lookup is routed.
+
+8 Stream pipeline
+=================
+
+cpr_stream takes one event per cycle, chosen in a fixed order: arm and retire
+steps from cpr_remap, then the flush command, then ingress commits
+round-robin, then egress releases round-robin. The context that every stream
+must show at once (NE, held bitmap, F, flush point, releasable and route
+selection bits) is kept in flops. An event does its read-modify-write of one
+stream's context in a single cycle, so no forwarding is needed.
+
+Slot pointers are kept in a 1R1W RAM addressed by {stream, s mod W}. A commit
+writes it and a release reads it, and a write is visible to a read in the next
+cycle. Releasing the head therefore shifts nothing.
+
+Expiry is computed for the head of every stream in parallel (s + L <= G_exp)
+and registered. The releasable vectors for the outputs are registered as well.
+After the release of stream k its releasable bit is masked until it has been
+recomputed from the new state, so a head is never released twice.
+
+At every microsecond tick G is written into the G record and the entry of T
+ticks earlier is read back and registered. G_exp takes the maximum of its old
+value and the value read. A saturating tick count from reset or re-base keeps
+the record from being read before it was written.
+
+The stream pipeline is sized as follows.
+
+==========================================  =========================
+Item                                        Budget
+==========================================  =========================
+sustained commits and releases              4 and 4 per 9 cycles
+commit to releasable                        6 cycles
+release request to response                 3 cycles
+==========================================  =========================
+
+9 Egress pipeline
+=================
+
+Each egress runs a pipelined 64-way round-robin arbiter over the releasable
+streams of its output and keeps one release request outstanding. The
+response becomes a descriptor, the header beat is built and queued, and the
+payload beats are read from the buffer (or made zero for a fill) into the
+16-beat output FIFO. Once the header leaves, tvalid stays high to tlast
+whatever tready does.
+
+When its enable is cleared the egress finishes a packet already presented
+and keeps picking releases at full rate, freeing each slot at once without
+sending. Packets in the FIFO that have not started are dropped and their
+slots freed after their reads complete.
+
+10 Control
+==========
+
+cpr_ctrl decodes APB4 accesses with no wait state for registers. Table
+accesses and commands are passed to cpr_remap or cpr_stream and complete when
+answered. It keeps the configuration struct that every unit reads, the twelve
+saturating counters, the sticky interrupt causes and irq.
+
+11 Budgets
+==========
+
+The figures below are the design's allocation of the targets. Each unit meets
+its share in its own tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Budget
+   * - Port load
+     - 10 Gb/s of 1,056-byte packets is one packet per 54 cycles, 33 beats
+       each, 61 % of a port. Fills may use the remaining 39 %.
+   * - Banks
+     - 8 accesses per cycle on 8 single-port banks, no arbitration
+   * - Slots
+     - target 1 with 64 streams holds at most about 3 per stream plus 8 in
+       flight, about 200 of 256
+   * - Stream pipeline
+     - 4 commits and 4 releases per 9 cycles sustained at 256-byte payloads,
+       with back-to-back events on one stream
+   * - Lookups
+     - one per cycle for all inputs, plus the copy-back in free cycles
+   * - Target 2
+     - last input beat to commit 4, commit to releasable 6, pick to first
+       output beat 14 (release 3, bank wait 7, read and FIFO 4), total 24 of
+       32 cycles
+   * - Target 3
+     - tick rounding 64, G update 8, record read 4, stream pipeline 8, total
+       84 of 128 cycles after T x TICK. First fill beat at an idle output
+       within 24 more.
+   * - Commit
+     - arm to retire about (B - G) + L slices, plus the copy-back of the dirty
+       entries
+   * - Clock
+     - 15.6 ns at the slow corner. Long paths to pipeline early are the
+       16-word ones'-complement sum, the 64 expiry compares against G_exp and
+       the 64-way round-robin.
+
+12 Power and interference
+=========================
+
+Wide registers load only when their data is valid, so idle buses do not
+toggle and synthesis can gate their clocks. A RAM is enabled only in a cycle
+that uses it. Fill payloads are zero, and idle output data holds its last
+value. No counter or scan is wider than it needs to be.

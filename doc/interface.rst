@@ -1,0 +1,940 @@
+=======================================
+Campobasso-PR Interface Specification
+=======================================
+
+1 Overview
+==========
+
+Campobasso-PR is a four-port packet router for the station beamformer of a
+low-frequency aperture array. It takes packets from four 256-bit AXI4-Stream
+inputs, maps each by its source and channel group to one of 64 reorder
+streams, keeps it in a shared 256 KiB buffer until its turn, and sends every
+stream out in sequence order on the output that the remap table names. A
+sequence that never arrives is replaced by a zero-payload packet flagged as a
+fill. Software writes the table through an APB4 slave, and a commit takes
+effect at a sequence boundary while traffic flows. The block has one clock
+(64 MHz) and one synchronous active-low reset.
+
+1.1 Parameters
+--------------
+
+The core is sized by the parameters below. Field widths at the interfaces and
+in the registers are those of the full-size build at every size.
+
+============  =============================  ==========  ===========
+Parameter     Meaning                        Full size   Small build
+============  =============================  ==========  ===========
+NUM_PORTS     inputs and outputs             4           2
+NUM_STREAMS   reorder streams                64          4
+WINDOW        window W, positions            16          4
+NUM_SLOTS     buffer slots of 1 KiB          256         8
+============  =============================  ==========  ===========
+
+The remap table has 1,024 entries at every size.
+
+1.2 Terms
+---------
+
+The symbols below are used throughout this document.
+
+======  ===================================================================
+Symbol  Meaning
+======  ===================================================================
+s       sequence number of a packet, 32 bits, counting station time slices
+G       station sequence, the block's view of the current time slice
+G_exp   the value of G recorded T ticks ago, used for expiry
+L       due lag in slices (register LAG)
+J       jump limit in slices (register JUMP)
+T       hole timeout in microsecond ticks (register TIMEOUT)
+W       window length of a stream in positions (parameter WINDOW)
+NE      next expected sequence of a stream, its head
+F       force point of a stream
+P       flush point of a stream while a flush runs
+N       boundary written for the next commit (register BOUNDARY)
+B       boundary of the armed or last commit
+E       active table epoch, 16 bits
+======  ===================================================================
+
+2 Invariants
+============
+
+The following hold in every state the block can reach, at every size and
+under every register setting. Tests and assertions check them directly.
+
+1. Per stream, sequence numbers leave strictly consecutive modulo 2^32. Each
+   one is either the real packet or a zero-payload fill packet with the fill
+   flag set, and none is missing or repeated.
+2. Every buffer slot is in exactly one of four states: free, being written,
+   held by a stream, or being read (section 11).
+3. Every packet is routed and rewritten wholly by one table epoch. A commit
+   armed at boundary B applies to every packet, real or fill, with sequence B
+   or later and to none before it.
+4. A late packet (behind its stream's head or at a position whose fill is
+   decided) or a duplicate is dropped and counted, and never emitted.
+5. One stalled output cannot stop the others. A stalled output can occupy
+   only its own share of the buffer (output cap), and an input holds a packet
+   no longer than the admission bound. A packet still without a slot then is
+   dropped, counted as no slot, and its position is later filled.
+6. Between resets, every input packet is either sent exactly once or counted exactly once
+   under one drop cause (section 13).
+
+3 Ports
+=======
+
+3.1 Clock and reset
+-------------------
+
+The block has one clock domain. The clock and reset ports are listed below.
+
+======  =========  ==================================================
+Port    Direction  Description
+======  =========  ==================================================
+clk     input      64 MHz clock, all ports are sampled on its rising edge
+rst_n   input      synchronous reset, active low
+======  =========  ==================================================
+
+3.2 Packet inputs
+-----------------
+
+Each input sN (N = 0 to 3) is an AXI4-Stream slave with the signals below.
+
+===============  =========  =====  =======================================
+Port             Direction  Width  Description
+===============  =========  =====  =======================================
+sN_axis_tvalid   input      1      beat valid
+sN_axis_tready   output     1      beat accepted when high with tvalid
+sN_axis_tdata    input      256    beat data, byte 0 in bits 7:0
+sN_axis_tkeep    input      32     byte qualifiers, must be all ones
+sN_axis_tlast    input      1      last beat of a packet
+===============  =========  =====  =======================================
+
+A beat is taken in a cycle with tvalid and tready both high. tready may be
+high without tvalid. tready is low only while rst_n is low or the input
+staging FIFO of that input is full. An input whose packet has no slot yet
+therefore takes 16 payload beats and then holds tready low until a slot is
+granted or the admission bound ends (section 5). Early-dropped packets and the
+discarded rest of a malformed packet are taken at one beat per cycle.
+
+3.3 Packet outputs
+------------------
+
+Each output mN is an AXI4-Stream master with the signals below.
+
+===============  =========  =====  =======================================
+Port             Direction  Width  Description
+===============  =========  =====  =======================================
+mN_axis_tvalid   output     1      beat valid
+mN_axis_tready   input      1      beat taken when high with tvalid
+mN_axis_tdata    output     256    beat data, byte 0 in bits 7:0
+mN_axis_tkeep    output     32     all ones
+mN_axis_tlast    output     1      last beat of a packet
+===============  =========  =====  =======================================
+
+The outputs keep these rules:
+
+- tvalid never depends on tready in the same cycle. Once tvalid is high it
+  stays high until the handshake, and tdata, tkeep and tlast are stable while
+  tvalid is high and tready is low.
+- A packet is a header beat followed by exactly P payload beats (section 5),
+  with tlast on the last one. From the cycle its header is presented, tvalid
+  stays high in every cycle up to and including the tlast handshake, so a
+  packet never contains a gap.
+- Packets may follow back to back, the next header in the cycle after tlast.
+- While tvalid is low, tdata keeps its last value.
+
+3.4 APB4 slave
+--------------
+
+Registers, table entries and commands are reached through the APB4 slave
+below. Addresses are byte addresses. paddr[1:0] is ignored.
+
+========  =========  =====  ============================================
+Port      Direction  Width  Description
+========  =========  =====  ============================================
+psel      input      1      slave selected
+penable   input      1      access phase
+pwrite    input      1      write when high
+paddr     input      14     byte address
+pwdata    input      32     write data
+pstrb     input      4      write byte strobes
+pprot     input      3      ignored
+pready    output     1      access complete
+prdata    output     32     read data, valid with pready in a read
+pslverr   output     1      error, valid with pready
+========  =========  =====  ============================================
+
+An access completes in the cycle in which psel, penable and pready are high.
+prdata and pslverr are valid only in that cycle. Register accesses complete
+with no wait state, so pready is high in the first access cycle. Table
+accesses wait with pready low until the table has served them, and during the
+table clear after reset (section 10.6). Commands wait until they are accepted
+or refused. An access that gets pslverr changes nothing, and a refused read
+returns 0.
+
+3.5 Interrupt
+-------------
+
+The interrupt is one level output, listed below.
+
+======  =========  ================================================
+Port    Direction  Description
+======  =========  ================================================
+irq     output     OR over IRQ_STATUS and IRQ_ENABLE, bit by bit
+======  =========  ================================================
+
+irq is high in a cycle exactly when some bit is set in both IRQ_STATUS and
+IRQ_ENABLE as they stand in that cycle (section 14).
+
+4 Packet format
+===============
+
+4.1 Header
+----------
+
+Every packet starts with one 32-byte header beat. Byte 0 is tdata[7:0], and
+multi-byte fields are big-endian. The header layout is given below.
+
+========  ========  ==================  =====================================
+Byte      Bits      Field               Input handling
+========  ========  ==================  =====================================
+0         7:0       version             must equal RUN.version
+1         3:0       source              table index bits 9:6
+1         7:4       reserved            ignored
+2         5:0       group               table index bits 5:0
+2         7:6       reserved            ignored
+3         1:0       size code           must equal RUN.size, code 3 invalid
+3         7:2       reserved            ignored
+4 to 7    31:0      sequence s          used
+8         0         fill flag           ignored, not carried
+8         7:1       user flags          carried to the output unchanged
+9         7:0       reserved            ignored
+10, 11    15:0      checksum            checked
+12, 13    15:0      destination node    ignored, written on output
+14, 15    15:0      table epoch         ignored, written on output
+16 to 31  all       reserved            ignored
+========  ========  ==================  =====================================
+
+The size code selects the payload length of the run, as follows.
+
+=========  ============  ==============
+Size code  Payload       Payload beats P
+=========  ============  ==============
+0          256 bytes     8
+1          512 bytes     16
+2          1,024 bytes   32
+3          invalid       none
+=========  ============  ==============
+
+Every byte of the header, reserved bytes included, is covered by the
+checksum. Reserved bits, the input fill flag, destination and epoch have no
+other effect on input. An input packet with its fill flag set is processed
+like any other packet.
+
+4.2 Checksum
+------------
+
+The 32 header bytes form 16 big-endian words, word i being byte 2i shifted
+left by 8 OR byte 2i+1. The ones'-complement sum of all 16 words (16-bit
+addition with end-around carry), checksum included, must be 0xFFFF. An output
+checksum is the ones' complement of the ones'-complement sum of the other 15
+words, so every output header meets the same rule.
+
+4.3 Output header
+-----------------
+
+The block writes every output header afresh. The fields are filled as below,
+and every reserved byte is zero.
+
+=================  ===================================================
+Field              Output value
+=================  ===================================================
+version            RUN.version
+source, group      from the route of the packet's sequence (section 10.2)
+size code          RUN.size
+sequence           s
+fill flag          1 for a fill packet, 0 for a real packet
+user flags         input user flags for a real packet, 0 for a fill
+checksum           computed as in section 4.2
+destination node   from the route of the packet's sequence
+table epoch        E + 1 when a commit is armed and s >= B, otherwise E
+=================  ===================================================
+
+Output tkeep is all ones. The payload of a real packet is sent as received,
+and the payload of a fill packet is all zero. Both have the run length P.
+
+5 Framing and malformed packets
+===============================
+
+An input packet is one header beat followed by P payload beats, with P taken
+from RUN.size (section 4.1). Beats are counted from the header. Each input
+takes the first beat after reset, and the first beat after the end of every
+packet, as a header. The following packets are malformed:
+
+- Header check failure: the checksum rule fails, the version differs from
+  RUN.version or the size code differs from RUN.size. The header is not looked
+  up, and the beats are discarded up to and including tlast.
+- Truncated: tlast comes on a beat before the last expected one, the header
+  beat included. The packet ends with that beat.
+- Oversized: tlast is missing on the last expected beat. The beats after it
+  are discarded up to and including the next tlast.
+- Partial tkeep: some beat of the packet, the header included, has tkeep not
+  all ones. The packet is still framed by tlast as above.
+
+A malformed packet counts once in the malformed counter and sets the
+malformed cause, whatever the number of faults in it. It has no effect on any
+stream, and its slot, if it got one, is freed.
+
+A packet is judged in a fixed order, and only its first failing step is
+counted. The steps are: header checks (malformed), lookup (unrouted, then
+sequence error, then late, then duplicate), slot grant within the admission
+bound (no slot), and finally framing (truncated, oversized or partial tkeep,
+counted as malformed). A header that passed the header checks has taken part
+in the update of G (section 6) even if the packet later turns out to be
+truncated, oversized or dropped. A packet dropped at any step is still framed,
+and its remaining beats are discarded up to tlast without a further count.
+
+A routed packet asks for a slot after its lookup. The admission bound
+(register ADMIT, in cycles) is counted from the cycle the header beat is
+taken. A packet with no slot granted within the bound is dropped, counted as
+no slot and sets the no slot cause, and its sequence is later filled like any
+other hole. A bound shorter than the lookup latency leaves no time for a grant,
+so every routed packet is then dropped. A packet that has a slot and ends
+correctly is committed to its stream (section 8).
+
+6 Station sequence
+==================
+
+6.1 Sequence arithmetic
+-----------------------
+
+Every comparison of sequences is made in serial-number arithmetic modulo
+2^32. The difference a - b is taken as a signed 32-bit value, and a is before
+b when that difference is negative. "Maximum" means the later of two values in
+this order.
+
+6.2 Update of G
+---------------
+
+G is unset after reset. Every header that passes the header checks is looked
+up, one lookup per cycle in the order the lookup arbiter takes them. Headers
+of different inputs taken in the same cycle may be looked up in either order.
+For each header with sequence s:
+
+- If G is unset, G does not change and no sequence error is possible. Only a
+  commit can set G (section 10.3). The table is empty until the first commit,
+  so such headers are unrouted.
+- Otherwise d = s - G. When d > J the header is a sequence error. It is
+  dropped and does not move G unless it completes a resync run (section 6.3).
+  When d <= J, G becomes the maximum of G and s.
+
+G moves whether the table routes the header or not. J is limited to 1 to L,
+so a board that steps ahead cannot make another stream's position due before
+its own slice.
+
+6.3 Resynchronization
+---------------------
+
+After a pause of all inputs longer than J slices every header would be a
+sequence error. A resync rule restores G. The block keeps a candidate C and a
+count, both cleared by reset and by a header with d <= J:
+
+- A sequence-error header with 0 <= s - C <= J and a count above 0 increments
+  the count and sets C = s.
+- Any other sequence-error header sets C = s and the count to 1.
+- A sequence-error header that would bring the count to 4 is accepted instead.
+  G becomes s, the count is cleared, and the header is processed as an
+  in-range header (routed and classified as usual).
+
+The first three consistent headers after such a pause are therefore sequence
+errors, and the fourth moves G. Positions skipped by the jump become due and
+are filled by the normal rules.
+
+7 Holes and fills
+=================
+
+7.1 Tick and G record
+---------------------
+
+A prescaler divides the clock by TICK (64 at reset) into microsecond ticks.
+At every tick G is written into a 1,024-entry record at the current tick
+index, and the entry written T ticks earlier is read back. G_exp becomes the
+maximum of G_exp and the value read, so G_exp never moves backwards, also
+when T is changed.
+
+No entry is read before it is written. A saturating count of ticks starts at
+0 at reset and at every re-base (section 10.3), and while it is below T the
+record is not read. At a re-base G_exp is set to N - 1, together with G. While
+G is unset nothing expires.
+
+7.2 Due and expired positions
+-----------------------------
+
+A position s of an attached stream is due when G >= s + L. A due position
+whose packet is not held is a hole. An unheld position s is expired when
+s + L <= G_exp. A hole that became due in cycle t_due is therefore expired no
+earlier than T x TICK cycles after t_due and no later than T x TICK + 128
+cycles after it. The margin covers tick rounding (one tick of at most 64
+cycles at the reset prescaler) and the pipeline.
+
+7.3 Fill decision and force point
+---------------------------------
+
+The fill of position s of stream k is decided when s is unheld and one of the
+following is true:
+
+- s is expired (section 7.2),
+- s is before the force point F of the stream, or
+- a flush runs on the stream and s is before its flush point P (section 9).
+
+The decision is made inside the block, independent of the outputs. From the
+cycle of the decision a packet for s is late. A packet committed before it is
+held. The fill leaves on the output named by the route of s, in its turn.
+
+An overrun at sequence s (section 8.1) moves F to the maximum of F and s + 1.
+Every position below F then leaves at once, held ones as real packets and
+unheld ones as fills. The overrunning packet is dropped, so its own position
+is filled as well. This is the one case in which a hole is filled before its
+timeout. It is reached only when a hole waits longer than W slices of its
+stream, or behind a stalled output. When the output recovers, everything
+below F leaves at once and the stream is back in its window.
+
+A stream whose source stops keeps getting due holes as G advances, and emits
+one fill per slice, T after each.
+
+7.4 Fill packets
+----------------
+
+A fill packet has the output header of section 4.3 with the fill flag set,
+user flags zero and the source, group and destination of the route of its
+sequence. Its payload is P beats of zero. It uses no buffer slot. A fill sent
+on an enabled output counts in the fills counter.
+
+8 Stream window
+===============
+
+8.1 Classification
+------------------
+
+Each attached stream has a head NE and a window of W positions from NE. A
+packet of stream k with sequence s is classified when it is committed, with
+d = s - NE. The outcomes are listed below, first match wins.
+
+===================================================  ==================  ==========
+Condition                                            Result              Counter
+===================================================  ==================  ==========
+d < 0, or the fill of s is decided                   late, dropped       late
+0 <= d < W and s held                                duplicate, dropped  duplicate
+0 <= d < W, s free and not decided                   held                none
+d >= W                                               overrun, dropped    overrun
+===================================================  ==================  ==========
+
+An overrun also moves F (section 7.3) and sets the overrun cause. The slot of
+a dropped packet is freed. Its user flags are kept with the slot of a held
+packet and return with its release.
+
+8.2 Early check
+---------------
+
+The same rules, without overrun, are applied at lookup time so that late and
+duplicate packets do not take a slot. A routed header whose position is late
+(d < 0 or decided) or held is dropped at once and counted as late or
+duplicate. A packet that is late or a duplicate at lookup stays so, so the
+early check never disagrees with the final one. A packet that passes it may
+still be late, duplicate or overrun at its commit. Overrun is decided only at
+commit, because the window moves while the packet is received.
+
+8.3 Release
+-----------
+
+The head NE of a stream is releasable when NE is held or its fill is decided,
+and the stream is attached for NE. A stream is attached for NE in the active
+copy when no commit is armed or NE < B, and in the shadow copy when a commit
+is armed and NE >= B. A release advances NE by one and clears its held flag.
+Only the head is ever released, and every position leaves once, in order.
+Held packets below F are released normally.
+
+Each output picks among the releasable heads routed to it in round-robin
+order.
+
+9 Flush
+=======
+
+Software flushes one stream k by writing COMMAND with the flush bit and k. The
+flush point P becomes one past the highest held position of k, or NE when
+nothing is held. When a commit is armed and k is attached in the active copy
+but not in the shadow copy (detaching), P is at least B. Every position below
+P is decided, so holes leave as fills without waiting for T, and the flush is
+done when NE reaches P. STATUS.flush is set while the flush runs. A completed
+flush counts in the flushes counter. The other streams run on unchanged.
+
+A flush is refused when a flush is running, when k >= NUM_STREAMS, or when k
+is attached neither in the active copy nor, with a commit armed, in the
+shadow copy. A refused flush gets pslverr, counts in the refused counter,
+sets the refused cause and sets STATUS.flush_error, which stays set until the
+next accepted flush.
+
+An arrival that meets a flush is classified against the window as it stands
+after the flush step, so a packet below P that is not held is late.
+
+10 Table and commits
+====================
+
+10.1 Entries and table access
+-----------------------------
+
+The table has 1,024 entries indexed by {source, group}, the source in index
+bits 9:6. It is kept in two copies, active and shadow. An entry word has the
+same layout in the table and on APB, as follows.
+
+=======  ===========  ====================================
+Bits     Field        Meaning
+=======  ===========  ====================================
+31       valid        entry routes its source and group
+30       reserved     reads 0
+29:24    stream       stream number
+23:18    reserved     reads 0
+17:16    port         output port
+15:0     destination  destination node ID
+=======  ===========  ====================================
+
+An entry with the valid bit clear is unrouted. Shadow entry e is read and
+written at 0x1000 + 4e and active entry e is read at 0x2000 + 4e. A write to
+the active copy gets pslverr. A shadow write needs pstrb = 4'b1111 and is
+refused with pslverr, changing nothing, when any of the following holds:
+
+- a commit is in progress (armed, retiring or copying),
+- the entry is valid and its stream is NUM_STREAMS or more,
+- the entry is valid and its port is NUM_PORTS or more,
+- the entry is valid and another valid shadow entry maps to the same stream.
+
+Rewriting an entry at the same index with the same stream and another port or
+destination is allowed. Refused table writes are not counted. During the table
+clear after reset table accesses wait (section 10.6) instead of failing.
+
+10.2 Route records
+------------------
+
+Because of the write rule each stream has at most one valid entry per copy.
+A stream is attached in a copy when such an entry exists. Its route in that
+copy is the source and group of the entry index and the port and destination
+of the entry. The route of stream k for sequence s is its route in the shadow
+copy when a commit is armed and s >= B, and in the active copy otherwise.
+
+10.3 Arming
+-----------
+
+A commit is started by writing COMMAND with the commit bit. It is refused
+(pslverr, refused counter, refused cause) while a commit is in progress or the
+table clear runs. Otherwise it arms with epoch E + 1 and a boundary B chosen
+from N (register BOUNDARY) as below.
+
+=======================================================  ============  =====================
+Condition at arming                                      B             Effect on G and G_exp
+=======================================================  ============  =====================
+no stream attached in the active copy, or G unset        N             both set to N - 1
+N - G > 0                                                N             none
+N - G <= 0                                               G + 1         none, late commit
+=======================================================  ============  =====================
+
+The first row is a re-base. It lets software restart the station after an
+outage or a jump of the time base: detach every stream, flush any stream that
+waits, then attach at the new count. A late commit counts in the late
+commits counter and sets the late commit cause.
+
+At arming, every stream attached in the shadow copy but not in the active copy
+gets NE = B, an empty window, F = B and no flush. Arming is ordered with
+lookups. A lookup whose update of G comes before the arm uses the old state,
+and one after it uses the armed state. No lookup is split across the arm.
+Because G counts every checked header, no header at or past B has been looked
+up when a commit arms.
+
+10.4 Operation while armed
+--------------------------
+
+From arming until the copies swap, a lookup of sequence s reads the shadow
+copy when s >= B and the active copy otherwise. The route and output epoch of
+every packet, real or fill, follow the same rule. A stream attached in both
+copies continues, and its head takes the shadow route (port, destination,
+source and group) when NE reaches B. A stream attached only in the active copy
+runs up to B - 1 and then stays idle, because positions from B on never become
+due for it. A stream attached only in the shadow copy starts at B.
+
+10.5 Retirement and copy-back
+-----------------------------
+
+The commit retires when every stream attached in the active copy has
+NE >= B. The copies then swap roles and E becomes E + 1. The entries written
+since the previous commit are copied from the new active copy into the new
+shadow copy, after which both copies are equal. The commit is done when this
+copy completes. Then the STATUS bits of the commit clear and the commit done
+cause is set, and a new commit or table write is accepted.
+
+After retirement a packet with s < B is late for every attached stream. In
+normal traffic a commit retires about L slices after G reaches B, plus T where
+a hole waits at B. A stalled output delays retirement until it drains or is
+disabled.
+
+10.6 Table clear
+----------------
+
+After reset both copies are cleared, which takes 1,024 cycles, and
+STATUS.clearing is set. Until the clear completes every lookup answers
+unrouted, every commit command is refused, and every APB table access waits
+with pready low and is served when the clear completes.
+
+11 Buffer ownership and caps
+============================
+
+The buffer holds NUM_SLOTS slots of 1 KiB. Every slot is in exactly one of
+the states below.
+
+=============  ==================================  =====================================
+State          Entered when                        Left when
+=============  ==================================  =====================================
+free           returned to the free list           granted to an input
+being written  granted to an input                 held by its stream, or freed
+held           its packet is held by a stream      released to an output
+being read     released to an output               last beat read, or discarded
+=============  ==================================  =====================================
+
+A grant needs a free slot, the stream of the packet below the stream cap and
+its output port below the output cap. The counts are kept from the owner of
+each slot (stream and output of its packet), incremented at the grant and
+decremented when the slot returns to the free list. Requests from the inputs
+are served round-robin, at most one grant per cycle. Lowering a cap stops
+further grants until the counts fall below it and reclaims nothing.
+
+A slot returns to the free list only when a free was asked for it and every
+staged write of its packet has reached the buffer. An input frees a slot
+that it owns (truncated, or dropped at commit) after its last staged beat of
+that packet. An output frees a slot after its last beat has been read, or at
+once for a release that it discards. A read of beat i of a slot always comes
+after the write of beat i of the packet in it.
+
+12 Output disable and stall
+===========================
+
+An output is enabled by its bit in OUTPUT_EN. When the bit goes low, a packet
+whose header has already been presented (tvalid high) stays on the wire until
+its tlast handshake and keeps its slot, because AXI4-Stream does not allow
+tvalid to be withdrawn. From the cycle the bit is low the output keeps
+picking releases at full rate, also while that packet is stuck, and frees
+each released slot at once without sending it. Packets read but not yet
+presented are dropped and their slots freed after their reads complete. Every
+packet dropped in this way, real or fill, counts in the discarded counter.
+tvalid stays low once the started packet has ended. This lets software empty
+the streams of a failed destination so that a commit can move them. When the
+bit goes high again the output sends from its next release.
+
+An output is stalled while tvalid has been high and tready low for more than
+STALL_LIMIT consecutive cycles. OUTPUT_STALL follows this condition, and the
+output stall cause is set when it begins.
+
+13 Drop causes and counters
+===========================
+
+Every input packet is sent or counted under exactly one of the causes below.
+
+=========================================  ===============  ===========
+Cause                                      Decided at       Counter
+=========================================  ===============  ===========
+header checksum, version or size bad       input            malformed
+truncated, oversized or partial tkeep      input            malformed
+entry not valid                            lookup           unrouted
+more than J ahead of G                     lookup           sequence error
+no slot within the admission bound         input            no slot
+behind NE, or at a decided position        lookup, commit   late
+position already held                      lookup, commit   duplicate
+beyond the window                          commit           overrun
+released to a disabled output              output           discarded
+=========================================  ===============  ===========
+
+The discarded counter also counts fills discarded at a disabled output. The
+fills counter counts fill packets sent on an enabled output. Late commits,
+refused commit and flush commands, and completed flushes have counters of
+their own. Every counter is 32 bits and saturates at 0xFFFFFFFF. A counter can
+advance by up to four in one cycle. A write to a counter clears its bytes with
+strobes high, whatever the write data. A counter is updated a few cycles after
+its event, so tests compare counters once traffic has drained.
+
+14 Interrupt
+============
+
+IRQ_STATUS holds eight sticky causes, set by their events and cleared by
+writing 1 to them. The causes are listed below.
+
+===  ==============  =============================================
+Bit  Cause           Set when
+===  ==============  =============================================
+0    commit done     a commit completes its copy-back
+1    refused         a commit or flush command is refused
+2    late commit     a commit arms as a late commit
+3    malformed       a malformed packet is counted
+4    sequence error  a sequence-error header is counted
+5    no slot         a packet is dropped for want of a slot
+6    overrun         an overrun is counted
+7    output stall    an output becomes stalled
+===  ==============  =============================================
+
+When an event and a clear of its bit meet in one cycle, the bit stays set.
+
+15 Registers
+============
+
+15.1 Register map
+-----------------
+
+Every register is 32 bits wide. The map is given below, with reset values.
+Unlisted bits read 0 and ignore writes.
+
+=======  ==============  ==============  ===============  ==========================================
+Address  Name            Access          Reset            Fields
+=======  ==============  ==============  ===============  ==========================================
+0x000    ID              RO              0x43505201       identification
+0x004    RUN             RW, locked      0x00000102       [1:0] size code, [15:8] version
+0x008    TICK            RW, locked      0x00000040       [15:0] cycles per microsecond tick
+0x00C    LAG             RW, locked      0x00000004       [4:0] L
+0x010    TIMEOUT         RW              0x00000064       [9:0] T in ticks
+0x014    JUMP            RW              0x00000004       [4:0] J
+0x018    ADMIT           RW              0x00000400       [15:0] admission bound in cycles
+0x01C    STREAM_CAP      RW              0x00000010       [8:0] slots per stream
+0x020    OUTPUT_CAP      RW              0x00000060       [8:0] slots per output
+0x024    STALL_LIMIT     RW              0x00001000       [19:0] cycles
+0x028    OUTPUT_EN       RW              0x0000000F       [3:0] output enables
+0x030    BOUNDARY        RW              0x00000000       [31:0] N for the next commit
+0x034    COMMAND         WO, reads 0     0x00000000       bit 0 commit, bit 1 flush, [13:8] stream
+0x040    STATUS          RO              0x00000020       see section 15.2
+0x044    STATION_SEQ     RO              0x00000000       G, 0 while unset
+0x048    ARMED_BOUNDARY  RO              0x00000000       B of the armed or last commit
+0x050    IRQ_STATUS      RW1C            0x00000000       [7:0] causes, section 14
+0x054    IRQ_ENABLE      RW              0x00000000       [7:0] cause enables
+0x058    OUTPUT_STALL    RO              0x00000000       [3:0] output stalled now
+0x080    COUNTER 0-11    RO, W clears    0x00000000       one word each, section 15.2
+0x1000   SHADOW 0-1023   RW              0x00000000       table entries, section 10.1
+0x2000   ACTIVE 0-1023   RO              0x00000000       table entries, section 10.1
+=======  ==============  ==============  ===============  ==========================================
+
+Only NUM_PORTS bits of OUTPUT_EN and OUTPUT_STALL exist, and OUTPUT_EN resets
+to all of them set. STATUS reads 0x00000020 straight after reset because the
+table clear runs.
+
+15.2 Fields
+-----------
+
+The STATUS fields are listed below. A commit is in progress while bit 0, 1 or
+2 is set.
+
+=======  ============  ==============================================
+Bits     Name          Meaning
+=======  ============  ==============================================
+0        armed         a commit is armed
+1        retiring      armed has cleared and the swap is pending
+2        copying       copy-back of dirty entries runs
+3        flush         a flush runs
+4        g_valid       G is set
+5        clearing      table clear after reset runs
+6        attached      some stream is attached in the active copy
+7        flush_error   the last flush command was refused
+31:16    epoch         E
+=======  ============  ==============================================
+
+The counters sit at 0x080 + 4i, with i as below.
+
+==  ================  ==================================================
+i   Counter           Counts
+==  ================  ==================================================
+0   malformed         malformed packets
+1   unrouted          headers whose entry is not valid
+2   sequence error    headers more than J ahead of G
+3   no slot           packets without a slot within the admission bound
+4   late              late packets
+5   duplicate         duplicate packets
+6   overrun           packets beyond the window
+7   fills             fill packets sent on an enabled output
+8   discarded         releases dropped at a disabled output, real or fill
+9   late commits      commits armed at G + 1
+10  refused           commit and flush commands refused
+11  flushes           flushes completed
+==  ================  ==================================================
+
+COMMAND starts a commit (bit 0) or a flush of stream [13:8] (bit 1). A write
+with both bits set gets pslverr and is not counted. A write with neither bit
+set has no effect.
+
+15.3 Write rules
+----------------
+
+Every register write honours pstrb, so bytes with the strobe low keep their
+old value, and the range checks apply to the merged value. Table entries and
+COMMAND need pstrb = 4'b1111, otherwise pslverr. A write that fails a rule
+below gets pslverr and changes nothing. Such refusals are not counted.
+
+- RUN, TICK and LAG are locked. They can be written only while no stream is
+  attached in the active copy and no commit is in progress, because they
+  change the meaning of state already held.
+- RUN with size code 3, TICK with 0, LAG outside 1 to 16 or below J, TIMEOUT
+  outside 1 to 1000, JUMP outside 1 to L, STREAM_CAP or OUTPUT_CAP of 0 or
+  above 256 are out of range.
+- A write to a read-only register (ID, STATUS, STATION_SEQ, ARMED_BOUNDARY,
+  OUTPUT_STALL, an active entry) gets pslverr.
+- An address that is not in the map reads 0 and writes nothing, both with
+  pslverr.
+
+TIMEOUT, JUMP, ADMIT, the caps, STALL_LIMIT and OUTPUT_EN take effect at once
+under traffic, without reversing a fill decision already made.
+
+16 Reset
+========
+
+There is one clock domain, so a reset always resets the whole block. rst_n is
+sampled on the rising edge of clk, and one cycle low is enough. While rst_n is
+low every tready, tvalid, pready and irq is low, and no port accepts a
+transfer.
+
+Reset ends with every stream detached, G unset, counters zero, registers at
+their reset values and the table clear running. Packets inside the block are
+lost without being counted. A packet cut on an output by the reset ends
+without tlast, and every input takes its next beat as a header, so a source
+that continues a packet across the reset sends a beat that is checked as a
+header.
+
+In the first cycle after reset an APB register access completes at once and
+a table access waits until the clear completes. An input beat in that cycle
+is accepted, and its lookup answers unrouted.
+
+17 Requests that meet
+=====================
+
+The table below gives the outcome wherever two requests can meet on one
+address or resource. Where the order is free, the last column states what
+holds either way, and the reference model accepts every allowed outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Commit of s and the fill decision of s, same stream
+     - Exactly one of them leaves. A commit before the decision is held, and
+       one after it is late.
+   * - Two packets with the same sequence for one stream, in the same or
+       nearby cycles
+     - Exactly one is held. The other is a duplicate, or late if the first has
+       already been released. Which one is held is free.
+   * - Flush and an arrival for the same stream
+     - The arrival is classified against the window after the flush step. A
+       packet committed before the flush step is held and counts towards P.
+   * - Flush step and commit arm in the same cycle
+     - The arm is taken first, so the flush sees the armed state.
+   * - Table write while a commit is in progress
+     - pslverr, no change, not counted.
+   * - Commit command while a commit is in progress or the clear runs
+     - Refused, pslverr, refused counter and cause.
+   * - Flush command while a flush runs
+     - Refused, pslverr, refused counter and cause, STATUS.flush_error set.
+   * - APB counter clear and increment in the same cycle
+     - The counter holds the increment of that cycle afterwards (clear, then
+       add).
+   * - IRQ_STATUS write of 1 and a new event of that cause in the same cycle
+     - The bit stays set.
+   * - Arm and a lookup
+     - Ordered at the update of G. Every header looked up before the arm has
+       s < B, so it reads the active copy under either order.
+   * - Retirement and a lookup
+     - A lookup with s >= B gets the same route before and after the swap. A
+       lookup with s < B is dropped either way, as late before the swap, and
+       as late or unrouted after it.
+   * - Output disable and a packet on the wire
+     - A packet whose header is presented completes to tlast and keeps its
+       slot. Later releases are discarded and freed at once.
+   * - Free of a slot and staged writes to it
+     - The slot returns to the free list only after its staged writes are
+       complete, so it is never granted while a write is pending.
+   * - Two or more frees in one cycle
+     - Every free is taken, none is lost. The order in which the slots return
+       to the free list is free.
+   * - Grant and the end of the admission bound in the same cycle
+     - The grant wins while the request is still up, and the packet proceeds.
+       Once withdrawn a request gets no grant.
+   * - Release of a head at a route switch (NE reaches B)
+     - NE = B - 1 leaves by the active route, B by the shadow route. The
+       releasable bit of the stream is high on at most one output, and it is
+       masked after a release until it is recomputed, so no head leaves twice.
+   * - Commits of two inputs, or releases of two outputs, in one cycle
+     - The stream unit takes one event per cycle, round-robin within each
+       kind. Every result above holds in any order.
+   * - Commit and release on one stream in nearby cycles
+     - One event per cycle in arbitration order. A commit taken after the
+       head has passed s is late.
+   * - Headers of two inputs looked up in one cycle
+     - Looked up one after the other in arbiter order. G, sequence errors and
+       resync follow that order, and either order is allowed.
+   * - TIMEOUT write while a hole waits
+     - The new T applies from the next tick. A decided fill stays decided,
+       because G_exp never moves backwards.
+   * - Lookup or APB table access during the table clear
+     - Lookups answer unrouted. APB table accesses wait for the end of the
+       clear.
+   * - Reset and any request
+     - Reset wins. Nothing is accepted while rst_n is low.
+
+18 Performance targets
+======================
+
+The targets below are measured by the top-level tests of make test. Each is
+defined as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - No.
+     - Target
+     - Measurement
+   * - 1
+     - All four inputs carry 10 Gb/s of 1,024-byte packets, each stream's
+       packets displaced by up to three positions, outputs ready. No packet is
+       dropped or filled over 20,000 packets per input.
+     - One 33-beat packet every 54 cycles per input. Every drop counter and
+       the fills counter read zero at the end, and every packet leaves once,
+       in order per stream.
+   * - 2
+     - First output beat within 32 cycles of the last input beat, for an
+       in-order packet at an idle output.
+     - From the cycle of the tlast handshake on the input to the cycle of the
+       header handshake on the output, outputs ready, at each payload size.
+   * - 3
+     - A hole is filled no earlier than its timeout (1 us to 1 ms) and within
+       128 cycles after it.
+     - From t_due, the cycle in which the lookup that moved G to s + L
+       completes, to the fill decision. The decision lies between T x TICK and
+       T x TICK + 128 cycles after t_due. Observed at the ports, a packet
+       committed before t_due + T x TICK is held, and one whose header is
+       accepted after t_due + T x TICK + 128 plus the ingress latency is late.
+       The first fill beat at an otherwise idle output follows the decision
+       within 24 cycles.
+   * - 4
+     - Under the load of target 1, 1,000 random commits and 200 flushes give
+       no misrouted, duplicated or unaccounted packet.
+     - Every packet leaves on the port, with the destination and epoch, of the
+       route of its own sequence. Invariants 1 and 6 hold at the end.
+
+Several holes that expire together on one output are decided together and
+then leave one after another, so target 3 is read at the decision and not at
+the wire.
+
+19 Known limitations
+====================
+
+The specification has the following limitations.
+
+- A board whose count drifts ahead one slice at a time stays within J at
+  every step and still drags G. Holes of the other streams then become due
+  early, and their packets arrive late and are replaced by fills.
+- A flush of a detaching stream with B far ahead of NE emits B - NE fills on
+  its output.
+- After a pause of all inputs longer than J slices, the first three
+  consistent headers are sequence errors and are dropped. Their positions are
+  filled.
+- Packets inside the block at a reset are lost without a count.
