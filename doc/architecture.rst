@@ -235,8 +235,12 @@ cycle. Releasing the head therefore shifts nothing.
 
 Expiry is computed for the head of every stream in parallel (s + L <= G_exp)
 and registered. The releasable vectors for the outputs are registered as well.
-After the release of stream k its releasable bit is masked until it has been
-recomputed from the new state, so a head is never released twice.
+After the release of stream k its releasable bit is held low for two cycles,
+so a head is never released twice. One cycle is not enough, because in the
+cycle after a release the registered expiry flag still describes the old
+head. With a one-cycle mask the stream pipeline model releases a fill for a
+new head that is neither held nor expired (Campobasso-PR Interface
+Specification, section 20).
 
 At every microsecond tick G is written into the G record and the entry of T
 ticks earlier is read back and registered. G_exp takes the maximum of its old

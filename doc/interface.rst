@@ -860,7 +860,8 @@ holds either way, and the reference model accepts every allowed outcome.
    * - Release of a head at a route switch (NE reaches B)
      - NE = B - 1 leaves by the active route, B by the shadow route. The
        releasable bit of the stream is high on at most one output, and it is
-       masked after a release until it is recomputed, so no head leaves twice.
+       held low after a release until the new head has been evaluated, so no
+       head leaves twice and no head leaves before it is releasable.
    * - Commits of two inputs, or releases of two outputs, in one cycle
      - The stream unit takes one event per cycle, round-robin within each
        kind. Every result above holds in any order.
@@ -938,3 +939,94 @@ The specification has the following limitations.
   consistent headers are sequence errors and are dropped. Their positions are
   filled.
 - Packets inside the block at a reset are lost without a count.
+
+20 Protocol model results
+=========================
+
+The stream protocol and the stream update pipeline were model-checked in
+Murphi before the stream RTL was written. Both models are kept in dv/protocol
+and are run by make model. Each checks consecutive output per stream, that
+no packet leaves twice, that every packet sent is either sent on or dropped
+with a counted cause, that every packet leaves by the route and epoch of its
+own sequence, and that a release request always finds a releasable head. A
+liveness property states that from every reachable state a state can be
+reached in which everything due has left. This also rules out deadlock.
+
+20.1 Sizes and results
+----------------------
+
+The two models were checked at the sizes below. The state counts and run
+times were measured with dv/protocol/run_models.sh, the runner behind make
+model, on an eight-thread machine. Limited to two cores, the protocol model
+took 183 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 14 14
+
+   * - Model
+     - Size
+     - States
+     - Time
+   * - Stream protocol
+     - 2 streams, 2 inputs and 2 outputs, window 2, L = 2, J = 1, sequence
+       modulus 32 with the run crossing the wrap, 3 packets per source, one
+       commit, at most one duplicate, held-back packet or flush per run
+     - 2,585,812
+     - 162 s
+   * - Stream pipeline
+     - 1 stream moving from output 0 to output 1 at B = 2, 2 committing
+       inputs, 2 releasing outputs, window 2, L = 1, 4 packets, at most one
+       duplicate, held-back packet or flush per run
+     - 110,824
+     - 14 s
+
+The protocol model treats every unit as a process exchanging messages. Its
+commit is tried in four table scenarios: a stream moving to the other output
+while another attaches, a stream detaching while another stays, two sources
+swapping streams and ports, and a re-base from an empty table. The boundary
+is tried at N = G, which arms as a late commit, and at N = G + 2. G_exp
+follows G in single steps at any time, which covers every timeout.
+
+The pipeline model advances one clock cycle per step. It has the arbiter with
+the order of section 8 of the Campobasso-PR Microarchitecture, the flop
+context updated in one cycle, the slot pointer RAM whose write is seen by a
+read in the next cycle, and the registered expiry flag and releasable vector.
+
+20.2 Findings and decisions
+---------------------------
+
+The pipeline model found one fault. With the releasable entry masked for one
+cycle after a release, the entry was recomputed from the new head but from
+the expiry flag of the old head. An output then released a fill for a head
+that was neither held nor expired. The entry is now held low for two cycles
+after a release, and both models pass.
+
+The following rules were settled while writing the models:
+
+- A packet looked up for a detaching stream before retirement can commit after
+  it. It is classified against the stream context, which is kept after the
+  detach, and is late because s < B <= NE.
+- A packet beyond the window whose position is already decided (below F) is
+  late, not an overrun, because the first row of the classification wins.
+- F only moves forward. An overrun at s sets F to the later of F and s + 1.
+- An output needs no way to withdraw a release request. A releasable head
+  stays releasable until it is released, and each output has one request
+  outstanding, so a request made from the registered vector is always still
+  valid when the stream takes it.
+- The boundary check depends on G counting every header that reads the table.
+  When only routed headers move G, the protocol model arms a boundary at or
+  behind a header already looked up.
+
+20.3 What the models leave out
+------------------------------
+
+The models were cut to finish in well under five minutes. They leave out the
+states before the first commit (G unset), the resync rule, malformed packets,
+the table clear, table writes and copy-back, more than one commit, more than
+one duplicate, held-back packet or flush in a run, buffer slots and caps, the
+admission bound, output disable and stall, counters and interrupts. Overrun
+is reached only with the window of 2. The models do not check that a fill
+decision is final, because a real packet held instead of a decided fill
+breaks none of the properties above. That rule and the recovery through the
+force point are left to the top-level timeout and output stall tests.
