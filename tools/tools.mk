@@ -11,6 +11,9 @@ sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) $(4) > $(5) 2>&
 # $(call sim_run_random,FILELIST,TOP,SEED,PLUSARGS,LOG,MODULE): random two-state start
 sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) --two-state=random:$(3) --two-state-module $(6) $(4) > $(5) 2>&1
 
+# A build error of the simulator, as against a failed check at run time
+SIM_BUILD_ERROR = ^[^ ]+:[0-9]+: error:
+
 # Synthesis
 SYN            ?= gatesyn
 SYN_THREADS    ?= $(shell nproc)
