@@ -4,6 +4,10 @@
 
 package cpr_pkg;
 
+  // The package holds the whole field and register set, which software and
+  // testbenches share, so not every constant has a reader in the RTL.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
@@ -343,5 +347,7 @@ package cpr_pkg;
   localparam int STATUS_ATTACHED_BIT   = 6;
   localparam int STATUS_FLUSH_ERR_BIT  = 7;
   localparam int STATUS_EPOCH_LSB      = 16;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

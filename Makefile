@@ -1,0 +1,137 @@
+# =============================================================================
+# Makefile : lint, test, elab, coverage, mutants and sign-off targets
+# =============================================================================
+
+include tools/tools.mk
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+BUILD       ?= build
+PYTHON      ?= python3
+SEED        ?= 1
+JOBS        ?= $(shell nproc)
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+RTL_F       := rtl/cpr_top.f
+CHECK_F     := rtl/check/cpr_check.f
+PDK_SRAM    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+PDK_CELLS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x32_c2_bm_bist \
+               RM_IHPSG13_2P_1024x16_c2_bm_bist
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+UNIT_TESTS  := buffer stream remap_ctrl
+TOP_TESTS   := $(shell cat dv/tests/top_tests.txt 2>/dev/null | sed -e 's/#.*//' | xargs)
+KNOWN_FAIL  := dv/tests/known_failures.txt
+
+.PHONY: all ci lint test elab coverage mutants synth pnr model clean
+all: lint test elab
+
+ci: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator and slang on every shipped build
+# -----------------------------------------------------------------------------
+VERILATOR_LINT := verilator --lint-only -Wall --timing -Wno-DECLFILENAME
+SMALL_PARAMS   := -GNUM_PORTS=2 -GNUM_STREAMS=4 -GWINDOW=4 -GNUM_SLOTS=8
+MACRO_MODELS   := $(foreach m,$(SRAM_MACROS),$(PDK_SRAM)/verilog/$(m).v)
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR_LINT) -f $(RTL_F) --top-module cpr_top
+	$(VERILATOR_LINT) -f $(RTL_F) --top-module cpr_core $(SMALL_PARAMS)
+	$(VERILATOR_LINT) -f $(RTL_F) -f $(CHECK_F) --top-module cpr_top
+	slang -q -f $(RTL_F) --top cpr_top
+	slang -q -f $(RTL_F) --top cpr_core $(subst -G,-G ,$(SMALL_PARAMS))
+	slang -q -f $(RTL_F) -f $(CHECK_F) --top cpr_top
+	slang -q -f $(RTL_F) -DCPR_SRAM_MACROS -DFUNCTIONAL $(MACRO_MODELS) \
+	  $(PDK_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	  $(PDK_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v --top cpr_top
+	@echo "lint: passed"
+
+# -----------------------------------------------------------------------------
+# Elaboration check: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call syn_elab,$(RTL_F),cpr_top,$(BUILD)/elab/elab.log) || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@echo "elab: passed"
+
+# -----------------------------------------------------------------------------
+# Simulation tests
+# -----------------------------------------------------------------------------
+UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/test/unit_$(t).result)
+TOP_RESULTS  := $(foreach t,$(TOP_TESTS),$(BUILD)/test/top_$(t).result)
+
+test:
+	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_RESULTS) $(TOP_RESULTS) || true
+	@scripts/summary.sh test $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
+
+# A result file holds PASS or FAIL and the reason, and is always written.
+$(BUILD)/test/unit_%.result:
+	@mkdir -p $(BUILD)/test/unit_$*
+	@if $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),,$(BUILD)/test/unit_$*/sim.log); then \
+	   scripts/verdict.sh $* $(BUILD)/test/unit_$*/sim.log > $@; \
+	 elif grep -qE '$(SIM_BUILD_ERROR)' $(BUILD)/test/unit_$*/sim.log; then \
+	   echo "FAIL $* build error (see $(BUILD)/test/unit_$*/sim.log)" > $@; \
+	 else echo "FAIL $* simulator exit (see $(BUILD)/test/unit_$*/sim.log)" > $@; fi
+	@cat $@
+
+$(BUILD)/test/top_%.result:
+	@d=$(BUILD)/test/top_$*; mkdir -p $$d; \
+	 if [[ -f dv/tests/cases/$*.stim ]]; then cp dv/tests/cases/$*.stim $$d/test.stim; \
+	 else $(PYTHON) dv/model/cpr_stim.py $* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
+	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $* no stimulus (see $$d/stim.log)" > $@; \
+	 elif ! $(call sim_run,dv/tb/tb.f,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log); then \
+	   if grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL $* build error (see $$d/sim.log)" > $@; \
+	   else echo "FAIL $* simulator exit (see $$d/sim.log)" > $@; fi; \
+	 else $(PYTHON) dv/model/cpr_compare.py $* --stim $$d/test.stim --log $$d/observed.log > $$d/compare.log 2>&1; \
+	   scripts/verdict.sh $* $$d/compare.log > $@; fi
+	@cat $@
+
+# -----------------------------------------------------------------------------
+# Coverage: line and branch coverage from Verilator runs of the tests
+# -----------------------------------------------------------------------------
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	scripts/coverage.sh $(BUILD)/coverage
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults applied to copies of the RTL
+# -----------------------------------------------------------------------------
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+# Run one test by name, for example make one TEST=unit_buffer
+one:
+	@rm -f $(BUILD)/test/$(TEST).result
+	@$(MAKE) --no-print-directory $(BUILD)/test/$(TEST).result
+
+# -----------------------------------------------------------------------------
+# Synthesis of the full-size design at the slow corner
+# -----------------------------------------------------------------------------
+SYN_LIBS := $(PDK_CELLS)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+            $(foreach m,$(SRAM_MACROS),$(PDK_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+SYN_LEF  := $(PDK_CELLS)/lef/sg13g2_tech.lef
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call syn_run,$(RTL_F),cpr_top,syn/cpr_top.sdc,$(BUILD)/synth/cpr_top.v,$(BUILD)/synth/stat.txt,$(BUILD)/synth/synth.log,$(SYN_LIBS),$(SYN_LEF),-D CPR_SRAM_MACROS) \
+	  || { tail -40 $(BUILD)/synth/synth.log; exit 1; }
+	@grep -E '$(SYN_FIGURES)' $(BUILD)/synth/synth.log || { echo "synth: no figures in the log"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+model:
+	@mkdir -p $(BUILD)/model
+	dv/protocol/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

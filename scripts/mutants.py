@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL faults
+# =============================================================================
+"""Draw one-line faults into the mutant table, or run the table.
+
+draw: candidate lines of the unit RTL are split into control and data lines,
+shuf draws from each pool with a fixed random source, and each drawn line
+gets the first operator of OPERATORS that applies to it. Rows are appended,
+never rewritten.
+
+run: each row whose unit is enabled is applied to a copy of the repository
+and its test is run there. A row is killed when the test fails by a check
+(assertion, comparison or the testbench's cycle watchdog); a build error or
+a wall-clock time-out is no kill.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+UNIT_FILES = {
+    "ingress": r"rtl/cpr_ingress.*\.sv",
+    "buffer": r"rtl/cpr_buffer.*\.sv",
+    "egress": r"rtl/cpr_egress.*\.sv",
+    "stream": r"rtl/cpr_stream.*\.sv",
+    "remap": r"rtl/cpr_remap.*\.sv",
+    "ctrl": r"rtl/cpr_ctrl.*\.sv",
+}
+
+# Test that must catch a fault of each unit
+UNIT_TEST = {
+    "ingress": "top_smoke",
+    "buffer": "unit_buffer",
+    "egress": "top_smoke",
+    "stream": "unit_stream",
+    "remap": "unit_remap_ctrl",
+    "ctrl": "unit_remap_ctrl",
+}
+
+# Fixed operator list, tried in this order
+OPERATORS = [
+    (r" == ", " != "),
+    (r" != ", " == "),
+    (r" && ", " || "),
+    (r" \|\| ", " && "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=[\w\)\]]) \+ 1\b", " + 2"),
+    (r"(?<=[\w\)\]]) - 1\b", " - 2"),
+    (r"(?<=[\w\)\]]) \+ (?=[\w\(])", " - "),
+    (r"(?<=[\w\)\]]) - (?=[\w\(])", " + "),
+    (r"(?<=[\s\(])!(?=[\w\(])", ""),
+    (r"(?<=[\s\(])~(?=[\w\(])", ""),
+    (r"(?<=[\w\)\]]) & (?=[\w\(~])", " | "),
+    (r"(?<=[\w\)\]]) \| (?=[\w\(~])", " & "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|grant|enable|armed|busy|full|empty|"
+    r"last|done|running|error|refused|count|credit)\w*", re.IGNORECASE)
+
+HEADER = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+
+def unit_of(path):
+    for unit, pattern in UNIT_FILES.items():
+        if re.fullmatch(pattern, path):
+            return unit
+    return None
+
+
+def skip_line(text):
+    stripped = text.strip()
+    if not stripped or stripped.startswith("//"):
+        return True
+    if re.match(r"(module|import|parameter|localparam|input|output|logic|"
+                r"typedef|`|assert|cover|property|end|begin|default)", stripped):
+        return True
+    if "$" in stripped:
+        return True
+    return False
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            start, end = match.span()
+            return text[:start] + replacement + text[end:]
+    return None
+
+
+def candidates():
+    files = subprocess.run(["git", "ls-files", "rtl"], cwd=ROOT, check=True,
+                           capture_output=True, text=True).stdout.split()
+    pools = {"control": [], "data": []}
+    for path in sorted(files):
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                text = text.rstrip("\n")
+                if skip_line(text) or mutate(text) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                pools[kind].append(f"{path}:{number}")
+    return pools
+
+
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(HEADER, fields)))
+    return rows
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = candidates()
+    source = os.path.join(args.build, "random_source")
+    os.makedirs(args.build, exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write(bytes((args.seed * 2654435761 + index * 40503) % 256
+                           for index in range(1 << 16)))
+    added = []
+    for kind in ("control", "data"):
+        pool = [entry for entry in pools[kind]
+                if tuple(entry.rsplit(":", 1)) not in taken]
+        drawn = subprocess.run(["shuf", "-n", str(args.count // 2),
+                                "--random-source", source],
+                               input="\n".join(pool), capture_output=True,
+                               text=True, check=True).stdout.split()
+        for entry in drawn:
+            path, number = entry.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.read().split("\n")[int(number) - 1]
+            unit = unit_of(path)
+            added.append({"unit": unit, "file": path, "line": number,
+                          "kind": kind, "old": text.strip(),
+                          "new": mutate(text).strip(), "test": UNIT_TEST[unit]})
+    next_id = len(rows) + 1
+    new_file = not os.path.exists(args.table)
+    with open(args.table, "a") as handle:
+        if new_file:
+            handle.write("# Deliberate test bugs: each row is a one-line fault applied to a\n")
+            handle.write("# copy of the RTL and run against its test. Drawn by scripts/mutants.py.\n")
+            handle.write("\t".join(HEADER) + "\n")
+        for row in added:
+            row["id"] = f"M{next_id:02d}"
+            next_id += 1
+            handle.write("\t".join(row[key] for key in HEADER) + "\n")
+    print(f"mutants: {len(added)} rows drawn")
+
+
+def apply_row(row, tree):
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run(args):
+    rows = read_table(args.table)
+    enabled = set()
+    with open(args.enabled) as handle:
+        for text in handle:
+            text = text.split("#")[0].strip()
+            if text:
+                enabled.add(text)
+    killed = survived = errors = 0
+    for row in rows:
+        if row["unit"] not in enabled:
+            print(f"{row['id']} {row['unit']}: not enabled")
+            continue
+        tree = os.path.join(args.build, row["id"])
+        shutil.rmtree(tree, ignore_errors=True)
+        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+        if not apply_row(row, tree):
+            print(f"{row['id']} {row['file']}:{row['line']}: line has changed, row must leave the table")
+            errors += 1
+            continue
+        result = os.path.join("build", "test", row["test"] + ".result")
+        try:
+            subprocess.run(["make", "--no-print-directory", result], cwd=tree,
+                           capture_output=True, text=True, timeout=args.timeout)
+            verdict = open(os.path.join(tree, result)).read().strip()
+        except subprocess.TimeoutExpired:
+            verdict = "TIMEOUT"
+        except FileNotFoundError:
+            verdict = "NORESULT"
+        if verdict.startswith("FAIL") and "build error" not in verdict and "no stimulus" not in verdict:
+            killed += 1
+            status = "killed"
+        elif verdict.startswith("PASS"):
+            survived += 1
+            status = "SURVIVED"
+        else:
+            errors += 1
+            status = "no kill (" + verdict.split("\n")[0] + ")"
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {status}")
+    waived = read_waivers(args.waivers)
+    unexcused = survived - len([row for row in rows if row["id"] in waived
+                                and row["unit"] in enabled])
+    print(f"mutants: {killed} killed, {survived} survived, {errors} not run, {len(waived)} waived")
+    print(f"mutants: {killed} passed, {max(unexcused, 0) + errors} failed")
+    return 0 if unexcused <= 0 and errors == 0 else 1
+
+
+def read_waivers(path):
+    waived = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                text = text.split("#")[0].strip()
+                if text:
+                    name, _, reason = text.partition(" ")
+                    waived[name] = reason
+    return waived
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    if args.action == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
