@@ -1,0 +1,160 @@
+// =============================================================================
+// cpr_axis_sink.sv : AXI4-Stream sink, monitor and packet logger
+// =============================================================================
+
+module cpr_axis_sink
+  import cpr_tb_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input int                 cycle,
+    input ready_mode_e        ready_mode,
+    input int                 ready_percent,
+    input logic        [31:0] ready_seed,
+    input logic               ready_load,
+
+    input  logic         tvalid,
+    output logic         tready,
+    input  beat_t        tdata,
+    input  logic  [31:0] tkeep,
+    input  logic         tlast,
+
+    output logic handshake,
+    output logic busy,
+    output int   packets_received
+);
+
+  bit           in_packet;
+  beat_t        header;
+  int           first_cycle;
+  int           beats;
+  int           expected_beats;
+  logic  [31:0] crc;
+  logic  [31:0] random_state;
+  bit           stalled;
+  beat_t        stalled_data;
+  logic  [31:0] stalled_keep;
+  logic         stalled_last;
+
+  initial begin
+    in_packet        = 0;
+    header           = '0;
+    first_cycle      = 0;
+    beats            = 0;
+    expected_beats   = 0;
+    crc              = '0;
+    random_state     = 32'h1;
+    stalled          = 0;
+    stalled_data     = '0;
+    stalled_keep     = '0;
+    stalled_last     = 1'b0;
+    packets_received = 0;
+    tready           = 1'b0;
+    handshake        = 1'b0;
+    busy             = 1'b0;
+  end
+
+  function automatic void close_packet(int last_cycle);
+    log_line($sformatf(
+             "out %0d %0d %0d %0d %s %08h",
+             PORT,
+             first_cycle,
+             last_cycle,
+             beats,
+             header_hex(
+                 header
+             ),
+             ~crc
+             ));
+    in_packet = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One edge: protocol checks, packet capture, next tready
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off BLKSEQ */  // model state updates in order within one edge
+  always @(posedge clk) begin
+    bit moved;
+
+    moved = 0;
+    if (!rst_n) begin
+      if (in_packet) close_packet(-1);
+      stalled = 0;
+    end else begin
+
+      // Stall and packet continuity
+      if (stalled && tvalid !== 1'b1) begin
+        violation(cycle, $sformatf("output %0d: tvalid dropped while stalled", PORT));
+      end else if (stalled && (tdata !== stalled_data || tkeep !== stalled_keep ||
+                               tlast !== stalled_last)) begin
+        violation(cycle, $sformatf("output %0d: beat changed while stalled", PORT));
+      end else if (in_packet && tvalid !== 1'b1) begin
+        violation(cycle, $sformatf("output %0d: tvalid low inside a packet", PORT));
+      end
+
+      moved = (tvalid === 1'b1) && (tready === 1'b1);
+      if (moved) begin
+        if (tkeep !== '1) begin
+          violation(cycle, $sformatf("output %0d: tkeep %08h", PORT, tkeep));
+        end
+
+        // Header beat
+        if (!in_packet) begin
+          in_packet   = 1;
+          header      = tdata;
+          first_cycle = cycle;
+          beats       = 1;
+          crc         = '1;
+          if (!header_checksum_ok(tdata)) begin
+            violation(cycle, $sformatf(
+                      "output %0d: header checksum sum %04h", PORT, header_sum(tdata)));
+          end
+          if (tdata[25:24] === 2'd3) begin
+            violation(cycle, $sformatf("output %0d: header size code 3", PORT));
+            expected_beats = 0;
+          end else begin
+            expected_beats = 1 + payload_beats(tdata[25:24]);
+          end
+        end else begin
+          crc = crc_beat(crc, tdata);
+          beats++;
+        end
+
+        if (expected_beats != 0 && beats == expected_beats + 1) begin
+          violation(cycle, $sformatf("output %0d: no tlast on beat %0d", PORT, expected_beats));
+        end
+        if (tlast === 1'b1) begin
+          if (expected_beats != 0 && beats < expected_beats) begin
+            violation(cycle, $sformatf(
+                      "output %0d: tlast on beat %0d of %0d", PORT, beats, expected_beats));
+          end
+          close_packet(cycle);
+          packets_received <= packets_received + 1;
+        end
+      end
+
+      stalled      = (tvalid === 1'b1) && (tready !== 1'b1);
+      stalled_data = tdata;
+      stalled_keep = tkeep;
+      stalled_last = tlast;
+    end
+
+    // Next tready
+    if (ready_load) random_state = random_seed(ready_seed);
+    case (ready_mode)
+      READY_OFF: tready <= 1'b0;
+      READY_RANDOM: begin
+        random_state = next_random(random_state);
+        tready <= (random_state % 100) < 32'(ready_percent);
+      end
+      default:   tready <= 1'b1;
+    endcase
+
+    handshake <= moved;
+    busy      <= in_packet || (tvalid === 1'b1);
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule
