@@ -28,10 +28,10 @@ UNIT_TESTS  := buffer stream remap_ctrl
 TOP_TESTS   := $(shell cat dv/tests/top_tests.txt 2>/dev/null | sed -e 's/#.*//' | xargs)
 KNOWN_FAIL  := dv/tests/known_failures.txt
 
-.PHONY: all ci lint test elab coverage mutants synth pnr model clean
+.PHONY: all ci lint test elab coverage formal mutants one synth pnr model clean
 all: lint test elab
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on every shipped build
@@ -87,7 +87,7 @@ $(BUILD)/test/top_%.result:
 	 if [[ -f dv/tests/cases/$*.stim ]]; then cp dv/tests/cases/$*.stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_stim.py $* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
 	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $* no stimulus (see $$d/stim.log)" > $@; \
-	 elif ! $(call sim_run,dv/tb/tb.f,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log); then \
+	 elif ! $(call sim_run_random,dv/tb/tb.f,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,cpr_top); then \
 	   if grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL $* build error (see $$d/sim.log)" > $@; \
 	   else echo "FAIL $* simulator exit (see $$d/sim.log)" > $@; fi; \
 	 else $(PYTHON) dv/model/cpr_compare.py $* --stim $$d/test.stim --log $$d/observed.log > $$d/compare.log 2>&1; \
@@ -100,6 +100,13 @@ $(BUILD)/test/top_%.result:
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	scripts/coverage.sh $(BUILD)/coverage
+
+# -----------------------------------------------------------------------------
+# Formal proofs at the small size
+# -----------------------------------------------------------------------------
+formal:
+	@mkdir -p $(BUILD)/formal
+	formal/run.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults applied to copies of the RTL
