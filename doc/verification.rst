@@ -1,0 +1,304 @@
+=====================================
+Campobasso-PR Verification Plan
+=====================================
+
+1 Flow
+======
+
+Every top-level test starts from a stimulus file of timed commands. The
+SystemVerilog testbench drives it into cpr_top through AXI4-Stream and APB4
+bus-functional models and writes an observed log of everything seen at the
+ports. The Python reference model reads the same stimulus and the observed
+log, and the compare script checks the log against the model packet by packet
+per output and stream. A test passes when the compare finds no mismatch, every
+cover point of the test is reached and the testbench saw no protocol
+violation. The model and the tests are written from the Campobasso-PR
+Interface Specification, without reference to the RTL.
+
+1.1 Files
+---------
+
+The verification files are listed below.
+
+==============================  ===========================================================
+File                            Contents
+==============================  ===========================================================
+dv/model/cpr_stim.py            stimulus generator, one named scenario per test, fixed seeds
+dv/model/cpr_packet.py          packet bytes, header checksum, stimulus and log parsers
+dv/model/cpr_model.py           transaction-level reference model
+dv/model/cpr_compare.py         compare, target measurements and cover points
+dv/tests/cases/\*.stim          small directed stimulus files, written by cpr_stim.py
+dv/tb/                          top-level testbench and bus-functional models
+==============================  ===========================================================
+
+A test named in the top-level test list runs the committed file of the same
+name in dv/tests/cases/ when it exists. Otherwise cpr_stim.py writes the file
+into the build folder at test time, which is how the large load scenarios
+(target 1, target 4 and the stall cases) are run. A committed file carries the
+generator and scenario in its first line and is rewritten with
+``python3 dv/model/cpr_stim.py NAME --out dv/tests/cases/NAME.stim``.
+
+1.2 Stimulus commands
+---------------------
+
+A stimulus file holds one command per line. Times are clock cycles counted
+from the first cycle after the initial reset. The commands are listed below.
+
+==========================================================  ==============================================
+Command                                                     Action
+==========================================================  ==============================================
+``@T apb_write ADDR DATA [strb=S]``                         APB write, hexadecimal address and data
+``@T apb_read ADDR``                                        APB read, result logged
+``@T pkt IN src=S grp=G seq=N flags=F seed=X [err=K[:A]]``  one packet queued on input IN
+``@T pace IN full|rate:GBPS``                               pacing of input IN
+``@T ready OUT on|off|random:PCT:SEED``                     tready of output OUT
+``@T reset CYCLES``                                         rst_n low for CYCLES cycles
+``@T check_counters``                                       read of the 12 counters and IRQ_STATUS
+``@T end``                                                  no further commands, drain and finish
+==========================================================  ==============================================
+
+Payload word j of a packet (32 bits, little-endian in the payload) is the
+seed hash below, with all arithmetic modulo 2^32.
+
+.. code-block:: text
+
+   x = seed * 0x9E3779B1 + j * 0x85EBCA77 + 0x165667B1
+   x = x ^ (x >> 15);  x = x * 0x2C1B3C6D
+   x = x ^ (x >> 12);  x = x * 0x297A2D39
+   x = x ^ (x >> 15)
+
+The error kinds are checksum (checksum field XOR 1), version (version + 1),
+size (another size code), truncate:K (tlast on payload beat K - 1, K = 0 on
+the header), oversize:K (K extra beats), keep:K (tkeep bit 0 clear on payload
+beat K) and fillbit (input fill flag set, not an error). Reserved header bytes
+and bytes 12 to 15 of an input header are seeded noise. A packet takes the run
+size and version of the last RUN write before it in file order.
+
+Load scenarios pace their inputs at full speed and set each start time to the
+exact rate, so that the fraction of a cycle per packet is kept. At 10 Gb/s a
+packet of 33 beats starts every 54.07 cycles on average.
+
+1.3 Observed log
+----------------
+
+The testbench writes the lines below. The compare fails on a line it cannot
+parse.
+
+====================================================  ======================================================
+Line                                                  Meaning
+====================================================  ======================================================
+``in IN IDX HDR_CYCLE LAST_CYCLE``                    input packet IDX taken, LAST_CYCLE -1 when cut by reset
+``out OUT FIRST LAST BEATS HDR CRC``                  output packet, header bytes and CRC-32 of the payload
+``apb CYCLE W|R ADDR DATA ERR``                       completed APB transfer
+``irq CYCLE LEVEL``                                   change of irq
+``reset START END``                                   reset in the run
+``violation CYCLE TEXT``                              protocol fault seen by a bus model
+``end CYCLE``                                         end of the run
+====================================================  ======================================================
+
+2 Reference Model
+=================
+
+2.1 Method
+----------
+
+The model is a transaction model with events in time order. It takes the
+acceptance cycles of input packets and the completion cycles of APB transfers
+from the observed log, since these depend on backpressure and wait states.
+Everything else is derived from the specification: header checks, the update
+of G with resynchronization, table lookups in the active and shadow copies,
+commit arming with re-base and late commits, retirement and epochs, stream
+windows with classification, expiry, force and flush points, slot caps and
+the admission bound, output disable, counters, IRQ_STATUS and register reads.
+
+The specification fixes outcomes and bounds, not the cycle of every internal
+step. Each step is therefore placed in a window of cycles, and an outcome
+whose timing falls inside a window may go either way. The model then takes
+the outcome from the log and checks that it is one of the allowed ones. A
+packet committed before the earliest possible fill decision of its position
+must be held, and one looked up after the latest possible decision must be
+late. Between the two either is accepted. The windows are given below.
+
+==========================================  ================  =============================================
+Step                                        Window (cycles)   Basis
+==========================================  ================  =============================================
+header beat taken to lookup                 2 to 24           checksum stages, lookup arbitration
+last beat taken to commit                   1 to 24           stream pipeline arbitration
+APB completion to effect                    0 to 6            command acceptance
+fill decision after t_due + T x TICK        0 to 128          specification of the fill decision
+release before the first output beat        3 or more         release, read and header build
+table clear after reset                     1,024 +/- 32      specification of the table clear
+copy-back per dirty entry                   up to 4           single-port table RAM
+==========================================  ================  =============================================
+
+Slot occupancy is bounded from the log. A packet holds its slot from its
+lookup until the last beat of its output, or until its commit when it is
+dropped. A slot refusal (no slot) is accepted only where this bound reaches
+the stream cap, the output cap or the buffer size within the admission bound.
+
+Commit completion cannot be seen at the ports. It is taken from the first APB
+transfer that shows it (a STATUS read with the commit bits clear, or an
+accepted table write or commit), and checked against the release of position
+B - 1 of every stream attached in the active copy.
+
+2.2 Checks
+----------
+
+The compare checks the following for every test:
+
+1. Every output header field, checksum, epoch and destination, the fill flag,
+   the user flags, the beat count and the payload CRC.
+2. Every output packet maps through the table of its epoch to its stream,
+   port and destination.
+3. Per stream, sequences leave consecutive and in order on each output, none
+   repeated, and every position that was releasable well before the end is
+   sent.
+4. Every input packet is sent once or dropped for an allowed cause, and one
+   assignment of causes to the dropped packets gives every counter read.
+5. Fills, discards, late commits, refused commands and completed flushes
+   against the counters.
+6. Every APB result and pslverr, STATUS fields, STATION_SEQ and
+   ARMED_BOUNDARY, IRQ_STATUS bits against the events since their last clear,
+   and the irq level at each IRQ_STATUS read.
+7. No violation line, no unparsed line, and a closing end line.
+
+A check that cannot run (missing file, crash of the model, unparsed line)
+counts as a failure. The compare prints one line per failure and closes with
+``<test>: N passed, N failed``.
+
+3 Test Plan
+===========
+
+The top-level tests are listed below with what each checks beyond section 2.2
+and the target or design-review finding it covers.
+
+=========================  ===================================================================  ==================
+Test                       Checks                                                               Covers
+=========================  ===================================================================  ==================
+smoke                      one packet per input, each routed to a different output              first path
+target1                    four inputs at 10 Gb/s of 1,024-byte packets, 16 streams per         target 1
+                           input, displacement up to three positions, 20,000 packets per
+                           input, no drop and no fill, offered load measured
+target1_short              the same with 2,000 packets per input                                target 1
+target2                    in-order packets at idle outputs at 256, 512 and 1,024 bytes,        target 2, R11
+                           separated by resets, latency per packet
+target2_256, _512, _1024   one payload size per file                                            target 2
+target3                    holes at T = 1, 100 and 1,000 us, a packet held just before the      target 3, R3, R4
+                           decision, one late just after it, a fill at an idle output
+target4                    1,000 commits and 200 flushes under the load of target 1, moves,     target 4, R10
+                           detaches, attaches, refused and late commits
+target4_short              the same with 60 commits and 12 flushes                              target 4
+load_256, load_512         load of 256-byte and 512-byte packets at 10 Gb/s per input, no       throughput
+                           drop and no fill
+load_256_full              256-byte packets back to back on every input, no drop and no fill    throughput
+tick                       hole timeout with a prescaler of 100 cycles, held before and late    target 3
+                           after the decision
+corner_wrap                holes straddling the 2^32 wrap, held and late arrivals               corner case
+corner_late_commit         commit with N behind G under load, armed at G + 1 and counted        corner case
+corner_fill_then_packet    arrivals stepped across the fill decision window                     corner case, R4
+corner_duplicate_held      duplicate while its original is held, and after it left              corner case
+corner_stall               output 3 not ready for 50,000 cycles, the other outputs without      corner case, R5
+                           drop or fill, slot accounting after recovery
+review_r5_stall            as corner_stall with caps at reset values, output 3 free of drops    R5
+                           over the last fifth of the load
+malformed_mix              every malformed kind and the input fill flag mixed into load         framing, R9
+admission                  admission-bound drops at a stalled output, filled later              no slot
+caps                       stream cap and output cap reached behind holes                       caps
+output_disable             tready low in mid-packet, output disabled, its streams moved by a    R8
+                           commit that retires, packet completes when tready returns
+reset_midtraffic           reset under load, an access on every port in the first cycle after   reset
+                           it, a new run
+pause_resync               pause of all inputs longer than J slices, resync on the fourth       resync
+                           consistent header, traffic resumes
+rebase_lower               detach all, flush the waiting streams, re-base to a lower count      R6, R1
+review_r6                  the same to a higher count after an outage                           R6, R1
+truncated_slot             free list down to one slot, truncated packet, slot granted again     slot free
+apb_rules                  strobes, range checks, locks, read-only and unmapped addresses,      registers
+                           duplicate mapping refused, commit during the clear
+review_r1                  commit detaching every stream under traffic retires                  R1
+review_r2                  commit right after an unrouted header of the source it attaches      R2
+review_r3                  T = 1,000 us at a fast slice rate, fill no earlier than T            R3
+review_r4                  four holes expiring together on one output under load                R4
+review_r5                  lost packet with T longer than the window, one overrun, recovery     R5
+review_r7                  one board stepped ahead by J + 1, sequence errors on it only         R7
+=========================  ===================================================================  ==================
+
+Random user flags on every packet cover R9 in all tests.
+
+4 Target Measurements
+=====================
+
+The compare measures the targets of the requirements from the observed log as
+given below. Each figure is reported by ``make test`` in the compare log of
+its test.
+
+======  ==============================================================  ===========================================
+Target  Measurement                                                     Pass rule
+======  ==============================================================  ===========================================
+1       offered load per input from header to header, drops and fills   10 Gb/s or more per input, 20,000 packets
+                                                                        per input, no drop, no fill
+2       output header handshake minus input tlast handshake, per        32 cycles or fewer, worst case per size
+        packet, at each payload size
+3       held before t_due + T x TICK, late after t_due + T x TICK +     section 2.2, and first fill beat within
+        128 and the ingress latency, first fill beat                    24 cycles of the latest decision
+4       misrouted, duplicated or unaccounted packets, longest commit    none, 1,000 commits armed, 200 flushes
+        from arm to observed completion, commits per simulated second   completed
+======  ==============================================================  ===========================================
+
+t_due is taken as the lookup window of the header that moved G to s + L.
+The longest commit has the resolution of the STATUS polling of target 4
+(1,000 cycles).
+
+5 Cover Points
+==============
+
+Each test must reach the behaviour it was written for, or it fails. The cover
+points are checked from the counters read and the observed log, as below.
+
+=========================  ==================================================================
+Test                       Cover point
+=========================  ==================================================================
+target3                    at least six fills and three late packets
+target4                    1,000 commits armed, 200 flushes completed, a late and a refused
+                           commit
+tick                       one packet late and one fill at the decision
+corner_wrap                a fill at sequence 0 and a late packet
+corner_late_commit         a commit armed as a late commit
+corner_fill_then_packet    a late packet after its fill
+corner_duplicate_held      a duplicate and a late copy
+corner_stall               slots refused at the stalled output
+malformed_mix              malformed packets counted
+admission                  no-slot drops and fills
+caps                       no-slot drops at a cap
+output_disable             discarded releases, a stuck packet completing after 1,000 cycles,
+                           the moving commit retired
+reset_midtraffic           a reset, four unrouted headers in the first cycle after it
+pause_resync               three sequence errors and a resync
+rebase_lower, review_r6    a completed flush and two re-base commits
+truncated_slot             the truncated packet counted
+apb_rules                  refused commands counted
+review_r1                  a commit with no stream in its table retired
+review_r2                  a late commit and an unrouted header
+review_r5                  an overrun
+review_r7                  sequence errors
+=========================  ==================================================================
+
+6 Limits of the Model
+=====================
+
+The model does not check the following:
+
+- OUTPUT_STALL and the output stall cause, since the log carries no
+  per-cycle tvalid and tready trace. A read of OUTPUT_STALL is reported
+  only.
+- The lookup order of headers of different inputs in one cycle. The model
+  takes them in order of input number, so a test whose sequence errors or
+  resync depend on that order could report a false mismatch. The tests
+  avoid such ties.
+- The discarded counter exactly, where a release to a disabled output is not
+  followed by a later packet of the same stream. It is then checked as a
+  range.
+- Packets held behind a hole that never becomes due when the log ends. They
+  are reported as still held and not counted as lost.
+- The cycle of commit completion, which is bounded by the APB transfers of
+  the test only.

@@ -1,0 +1,348 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cpr_compare.py : observed log against the reference model
+# =============================================================================
+
+import argparse
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+# No bytecode cache in the source tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from cpr_model import (COUNTER_NAMES, INFINITY, NUM_PORTS, SIZE_BYTES, Model,  # noqa: E402
+                       Results)
+from cpr_packet import StimulusError, parse_log, parse_stimulus  # noqa: E402
+
+CYCLE_HZ = 64e6
+
+# Figures of the requirements
+TARGET1_PACKETS   = 20000
+TARGET1_GBPS      = 10.0
+TARGET2_CYCLES    = 32
+FIRST_FILL_CYCLES = 24
+
+
+# -----------------------------------------------------------------------------
+# Target measurements
+# -----------------------------------------------------------------------------
+def measure_target1(model, results, required_packets):
+    sent = defaultdict(int)
+    for packet in model.packets:
+        if packet.header_cycle is not None:
+            sent[packet.port] += 1
+    drops = [d for d in model.drops]
+    fills = len(model.fill_records)
+    results.measures["target 1 packets per input"] = dict(sorted(sent.items()))
+    # Offered load: header to header over the run, per input
+    for port in range(NUM_PORTS):
+        starts = sorted(p.header_cycle for p in model.packets
+                        if p.port == port and p.header_cycle is not None)
+        if len(starts) < 2:
+            results.fail(f"target 1: input {port} carried fewer than two packets")
+            continue
+        cycles = (starts[-1] - starts[0]) / (len(starts) - 1)
+        beats = 1 + SIZE_BYTES[2] // 32
+        gbps = beats * 256 * CYCLE_HZ / cycles / 1e9
+        results.measures[f"target 1 input {port} load"] = \
+            f"{gbps:.3f} Gb/s ({cycles:.2f} cycles per packet)"
+        results.check(gbps >= TARGET1_GBPS * 0.999, f"target 1: input {port} carried "
+                      f"{gbps:.3f} Gb/s, below {TARGET1_GBPS} Gb/s")
+    results.measures["target 1 drops"] = len(drops)
+    results.measures["target 1 fills"] = fills
+    results.check(all(sent[p] >= required_packets for p in range(NUM_PORTS)),
+                  f"target 1: fewer than {required_packets} packets taken on some input: "
+                  f"{dict(sent)}")
+    results.check(not drops, f"target 1: {len(drops)} packets dropped, first: "
+                  + (drops[0][0].name() if drops else ""))
+    results.check(fills == 0, f"target 1: {fills} fills sent")
+
+
+def measure_target2(model, results):
+    worst = {}
+    count = defaultdict(int)
+    for packet in model.packets:
+        where = packet.fate.get("emitted")
+        if where is None:
+            continue
+        output = None
+        for candidate in model.log.outputs:
+            owner = model.output_owner.get(id(candidate))
+            if owner and owner[0].stream == where[0] and owner[1] == where[1] and \
+                    candidate.crc == packet.crc():
+                output = candidate
+        if output is None:
+            continue
+        latency = output.first - packet.last_cycle
+        size = SIZE_BYTES[packet.size_code]
+        count[size] += 1
+        if latency > worst.get(size, (-1,))[0]:
+            worst[size] = (latency, packet)
+    for size in sorted(worst):
+        latency, packet = worst[size]
+        results.measures[f"target 2 worst latency, {size}-byte payload"] = \
+            f"{latency} cycles over {count[size]} packets (limit {TARGET2_CYCLES})"
+        results.check(latency <= TARGET2_CYCLES,
+                      f"target 2: {packet.name()} first output beat {latency} cycles after "
+                      f"its last input beat (limit {TARGET2_CYCLES})")
+    results.check(bool(worst), "target 2: no packet was sent, nothing measured")
+
+
+def measure_target3(model, results):
+    """First fill beat against the decision window t_due + T x TICK (+128)."""
+    worst = None
+    earliest = None
+    for run, position, output, dec_lo, dec_hi in model.fill_records:
+        late = output.first - dec_hi
+        if worst is None or late > worst[0]:
+            worst = (late, output)
+        early = output.first - dec_lo
+        if earliest is None or early < earliest[0]:
+            earliest = (early, output)
+    if worst is None:
+        results.fail("target 3: no fill was sent, nothing measured")
+        return
+    results.measures["target 3 fills"] = len(model.fill_records)
+    results.measures["target 3 earliest first fill beat after t_due + T x TICK"] = \
+        f"{earliest[0]} cycles (must be 0 or more)"
+    results.measures["target 3 latest first fill beat after t_due + T x TICK + 128"] = \
+        f"{worst[0]} cycles (limit {FIRST_FILL_CYCLES}, t_due taken as the latest lookup cycle)"
+    results.check(worst[0] <= FIRST_FILL_CYCLES,
+                  f"target 3: {worst[1].name()} first beat {worst[0]} cycles after the latest "
+                  f"allowed decision (limit {FIRST_FILL_CYCLES} at an idle output)")
+
+
+def measure_target4(model, results):
+    longest = 0
+    commits = 0
+    open_commits = 0
+    for period in model.periods:
+        for commit in period.commits:
+            commits += 1
+            if commit.done_hi == INFINITY:
+                open_commits += 1
+                continue
+            longest = max(longest, commit.done_hi - commit.arm)
+    seconds = (model.end_cycle or 1) / CYCLE_HZ
+    results.measures["target 4 commits"] = commits
+    results.measures["target 4 longest commit (cycles, arm to observed completion)"] = longest
+    results.measures["target 4 commits per simulated second"] = f"{commits / seconds:.0f}"
+    results.check(open_commits == 0, f"target 4: {open_commits} commits never seen complete")
+
+
+def measure_stall(model, results, port=3):
+    """The other outputs carry their load as in target 1."""
+    drops = 0
+    for packet, causes, _, _ in model.drops:
+        routes = packet.fate.get("routes", [])
+        ports = set()
+        for period in model.periods:
+            for epoch, stream in routes:
+                for run in period.runs.get(stream, []):
+                    ports.add(run.segments[0].port)
+        if ports and port not in ports:
+            drops += 1
+    fills = sum(1 for run, _, output, _, _ in model.fill_records if output.port != port)
+    results.measures[f"drops of streams not on output {port}"] = drops
+    results.measures[f"fills on outputs other than {port}"] = fills
+    results.check(drops == 0, f"stall: {drops} packets of other outputs dropped")
+    results.check(fills == 0, f"stall: {fills} fills on other outputs")
+
+
+def measure_recovery(model, results, stim_path):
+    """Packets of a stalled output taken after the recovery cycle are all sent."""
+    import re
+    match = None
+    with open(stim_path) as handle:
+        for line in handle:
+            match = re.search(r"check: output (\d+) recovered from cycle (\d+)", line) or match
+    if not results.check(match is not None, "recovery: the stimulus names no recovery cycle"):
+        return
+    port, cycle = int(match.group(1)), int(match.group(2))
+    lost = 0
+    for packet, causes, _, _ in model.drops:
+        if packet.header_cycle is None or packet.header_cycle < cycle:
+            continue
+        for epoch, stream in packet.fate.get("routes", []):
+            for period in model.periods:
+                if any(run.segments[0].port == port for run in period.runs.get(stream, [])):
+                    lost += 1
+    results.measures[f"output {port} packets dropped after cycle {cycle}"] = lost
+    last_drop = max([p.header_cycle for p, _, _, _ in model.drops
+                     if any(any(run.segments[0].port == port for run in period.runs.get(s, []))
+                            for _, s in p.fate.get("routes", []) for period in model.periods)]
+                    + [0])
+    results.measures[f"output {port} last drop (header cycle)"] = last_drop
+    results.check(lost == 0,
+                  f"recovery: {lost} packets of output {port} dropped after cycle {cycle}")
+
+
+# -----------------------------------------------------------------------------
+# Cover points: each scenario must reach what it was written for
+# -----------------------------------------------------------------------------
+def counter(model, index):
+    """Largest value read from a counter during the run."""
+    return max([value for _, _, c, value, _ in model.counter_reads if c == index] + [0])
+
+
+def accepted_commits(model):
+    return [c for period in model.periods for c in period.commits]
+
+
+def flushed_and_rebased(model):
+    return counter(model, 11) >= 1 and sum(c.rebase for c in accepted_commits(model)) >= 2
+
+
+def long_output(model, port, cycles):
+    return any(o.port == port and o.last - o.first > cycles for o in model.log.outputs)
+
+
+COVER = {
+    "smoke": [("four packets sent", lambda m: len(m.log.outputs) == 4)],
+    "target3": [("three fills and three late packets",
+                 lambda m: len(m.fill_records) >= 6 and counter(m, 4) >= 3)],
+    "target4": [("1,000 commits armed", lambda m: len(accepted_commits(m)) >= 1000),
+                ("200 flushes completed", lambda m: counter(m, 11) >= 200),
+                ("late and refused commits", lambda m: counter(m, 9) >= 1 and counter(m, 10) >= 1)],
+    "target4_short": [("60 commits armed", lambda m: len(accepted_commits(m)) >= 60),
+                      ("12 flushes completed", lambda m: counter(m, 11) >= 12),
+                      ("late and refused commits",
+                       lambda m: counter(m, 9) >= 1 and counter(m, 10) >= 1)],
+    "corner_wrap": [("fills and a late packet across the wrap",
+                     lambda m: any(p & 0xFFFFFFFF == 0 for _, p, _, _, _ in m.fill_records)
+                     and counter(m, 4) >= 1)],
+    "corner_late_commit": [("a late commit", lambda m: counter(m, 9) >= 1 and
+                            any(c.late for c in accepted_commits(m)))],
+    "corner_fill_then_packet": [("late packets after their fill", lambda m: counter(m, 4) >= 1)],
+    "corner_duplicate_held": [("a duplicate and a late copy",
+                               lambda m: counter(m, 5) >= 1 and counter(m, 4) >= 1)],
+    "corner_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
+    "review_r5_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
+    "malformed_mix": [("malformed packets counted", lambda m: counter(m, 0) >= 1)],
+    "admission": [("admission drops filled later",
+                   lambda m: counter(m, 3) >= 1 and counter(m, 7) >= 1)],
+    "caps": [("slots refused by a cap", lambda m: counter(m, 3) >= 1)],
+    "output_disable": [("releases discarded", lambda m: counter(m, 8) >= 1),
+                       ("stuck packet completed after 1,000 cycles",
+                        lambda m: long_output(m, 2, 1000)),
+                       ("the moving commit retired",
+                        lambda m: all(c.done_hi != INFINITY for c in accepted_commits(m)))],
+    "reset_midtraffic": [("a reset in traffic", lambda m: len(m.log.resets) >= 1),
+                         ("packets of the first cycle after reset unrouted",
+                          lambda m: counter(m, 1) >= 4)],
+    "pause_resync": [("three sequence errors before the resync", lambda m: counter(m, 2) >= 3),
+                     ("a resync", lambda m: any(p.fate.get("resync") for p in m.packets))],
+    "rebase_lower": [("a completed flush and a re-base", lambda m: flushed_and_rebased(m))],
+    "review_r6": [("a completed flush and a re-base", lambda m: flushed_and_rebased(m))],
+    "truncated_slot": [("the truncated packet counted", lambda m: counter(m, 0) >= 1)],
+    "apb_rules": [("refused commands counted", lambda m: counter(m, 10) >= 1)],
+    "review_r1": [("detach-all commit retired",
+                   lambda m: any(not c.new_streams and c.done_hi != INFINITY
+                                 for c in accepted_commits(m)))],
+    "review_r2": [("late commit after an unrouted header",
+                   lambda m: counter(m, 9) >= 1 and counter(m, 1) >= 1)],
+    "review_r3": [("fills at T = 1,000 us", lambda m: len(m.fill_records) >= 1)],
+    "review_r4": [("four holes filled", lambda m: len(m.fill_records) >= 4)],
+    "review_r5": [("an overrun moved the force point", lambda m: counter(m, 6) >= 1)],
+    "review_r7": [("sequence errors", lambda m: counter(m, 2) >= 1)],
+    "tick": [("one packet held and one late at the decision",
+              lambda m: counter(m, 4) == 1 and len(m.fill_records) == 1)],
+}
+
+
+def measure_load(model, results):
+    """No drop and no fill under load."""
+    results.check(not model.drops, lambda: f"load: {len(model.drops)} packets dropped")
+    results.check(not model.fill_records, lambda: f"load: {len(model.fill_records)} fills")
+
+
+TARGETS = {
+    "load_256": measure_load,
+    "load_512": measure_load,
+    "load_256_full": measure_load,
+    "corner_stall": measure_stall,
+    "target1": lambda m, r: measure_target1(m, r, TARGET1_PACKETS),
+    "target1_short": lambda m, r: measure_target1(m, r, TARGET1_PACKETS // 10),
+    "target2": measure_target2,
+    "target2_256": measure_target2,
+    "target2_512": measure_target2,
+    "target2_1024": measure_target2,
+    "target3": measure_target3,
+    "target4": measure_target4,
+    "target4_short": measure_target4,
+}
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Compare an observed log with the model.")
+    parser.add_argument("test")
+    parser.add_argument("--stim", required=True)
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--max-messages", type=int, default=40)
+    args = parser.parse_args()
+
+    results = Results()
+    try:
+        commands, packets = parse_stimulus(args.stim)
+    except (OSError, StimulusError) as error:
+        print(f"cpr_compare: stimulus: {error}")
+        print(f"{args.test}: 0 passed, 1 failed")
+        return 1
+    try:
+        log = parse_log(args.log)
+    except OSError as error:
+        print(f"cpr_compare: log: {error}")
+        print(f"{args.test}: 0 passed, 1 failed")
+        return 1
+
+    model = Model(commands, packets, log, results)
+    try:
+        model.run()
+        measure = TARGETS.get(args.test)
+        if measure is not None:
+            measure(model, results)
+        if args.test == "review_r5_stall":
+            measure_recovery(model, results, args.stim)
+        for text, reached in COVER.get(args.test, []):
+            results.check(reached(model), f"cover point not reached: {text}")
+    except Exception as error:  # a crash of the model is a failed check
+        import traceback
+        traceback.print_exc(file=sys.stdout)
+        results.fail(f"model crashed: {error!r}")
+
+    sent = sum(1 for p in packets if p.header_cycle is not None)
+    emitted = sum(1 for p in packets if "emitted" in p.fate)
+    print(f"stimulus: {len(packets)} packets, {sent} taken by the inputs, {emitted} sent, "
+          f"{len(model.fill_records)} fills, {len(log.outputs)} output packets")
+    last_reads = {}
+    for _, time, counter, value, _ in model.counter_reads:
+        last_reads[counter] = value
+    if last_reads:
+        print("counters at the last read: " + ", ".join(
+            f"{COUNTER_NAMES[c]} {v}" for c, v in sorted(last_reads.items()) if v))
+    causes = defaultdict(int)
+    for _, options, _, _ in model.drops:
+        causes[" or ".join(COUNTER_NAMES[c] for c in sorted(options))] += 1
+    if causes:
+        print("model drops: " + ", ".join(f"{k} {v}" for k, v in sorted(causes.items())))
+    if model.pending:
+        print(f"packets still held at the end or lost in a reset: {len(model.pending)}")
+    for name, value in results.measures.items():
+        print(f"measure: {name}: {value}")
+    for note in results.notes[:args.max_messages]:
+        print(f"note: {note}")
+    for failure in results.failures[:args.max_messages]:
+        print(f"FAIL: {failure}")
+    if len(results.failures) > args.max_messages:
+        print(f"FAIL: ... {len(results.failures) - args.max_messages} more")
+    print(f"{args.test}: {results.passed} passed, {len(results.failures)} failed")
+    return 1 if results.failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
