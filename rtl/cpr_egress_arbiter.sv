@@ -20,37 +20,65 @@ module cpr_egress_arbiter
 );
 
   typedef logic [NUM_STREAMS-1:0] vector_t;
+  typedef logic [STREAMS_MAX-1:0] search_t;
 
-  vector_t above_last;
-  vector_t candidates;
-  vector_t winner;
-  stream_t winner_index;
+  typedef struct packed {
+    logic    found;
+    stream_t index;
+  } search_result_t;
+
+  // Lowest set bit as a balanced tree of (found, index) pairs. Each level
+  // halves the node count and adds one index bit, so the search is six
+  // two-way selects deep at 64 streams.
+  function automatic search_result_t lowest_set(input search_t vector);
+    logic           [STREAMS_MAX-1:0] found;
+    stream_t                          index  [STREAMS_MAX];
+    search_result_t                   result;
+    int                               nodes;
+
+    for (int node = 0; node < STREAMS_MAX; node++) begin
+      found[node] = vector[node];
+      index[node] = '0;
+    end
+
+    nodes = STREAMS_MAX;
+    for (int level = 0; level < STREAM_BITS; level++) begin
+      nodes = nodes / 2;
+      for (int node = 0; node < nodes; node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1] | stream_t'(1 << level);
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+
+    result.found = found[0];
+    result.index = index[0];
+    return result;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Search
   // ---------------------------------------------------------------------------
-  // The lowest set bit is isolated with a two's-complement add rather than a
-  // loop, so synthesis builds a prefix tree and the 64-way search fits in one
-  // cycle behind the registered releasable vector.
-  always_comb begin
-    if ((releasable & above_last) != '0) begin
-      candidates = releasable & above_last;
-    end else begin
-      candidates = releasable;
-    end
-    winner = candidates & (~candidates + vector_t'(1));
-  end
+  // Both candidate sets are searched side by side and the round-robin choice
+  // is one select at the end, to keep the wide OR off the front of the search.
+  vector_t        above_last;
+  vector_t        above_candidates;
+  search_result_t above_result;
+  search_result_t any_result;
+  stream_t        winner_index;
+  vector_t        winner_above;
+
+  assign above_candidates = releasable & above_last;
+  assign above_result     = lowest_set(search_t'(above_candidates));
+  assign any_result       = lowest_set(search_t'(releasable));
+  assign winner_index     = above_result.found ? above_result.index : any_result.index;
 
   always_comb begin
-    winner_index = '0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (winner[stream]) begin
-        winner_index = winner_index | stream_t'(stream);
-      end
+      winner_above[stream] = stream_t'(stream) > winner_index;
     end
   end
 
-  assign pick = pick_enable && !req_valid && (releasable != '0);
+  assign pick = pick_enable && !req_valid && any_result.found;
 
   // ---------------------------------------------------------------------------
   // Request register and pointer
@@ -62,7 +90,7 @@ module cpr_egress_arbiter
     end else begin
       if (pick) begin
         req_valid  <= 1'b1;
-        above_last <= ~(winner | (winner - vector_t'(1)));
+        above_last <= winner_above;
       end else if (req_ready) begin
         req_valid <= 1'b0;
       end

@@ -38,6 +38,8 @@ module cpr_ingress
   localparam int AGE_BITS         = 17;
   localparam int PARTIALS         = 4;
   localparam int PARTIAL_WORDS    = HDR_WORDS / PARTIALS;
+  localparam int PARTIAL_BITS     = 16 + $clog2(PARTIAL_WORDS);
+  localparam int TOTAL_BITS       = 16 + $clog2(HDR_WORDS);
   localparam int BACKLOG_BITS     = 4;
 
   if (NUM_PORTS < 1 || NUM_PORTS > PORTS_MAX || PORT_INDEX >= NUM_PORTS ||
@@ -71,13 +73,11 @@ module cpr_ingress
     FRAME_DISCARD
   } frame_state_e;
 
-  function automatic logic [15:0] ones_sum4(input logic [15:0] a, input logic [15:0] b,
-                                            input logic [15:0] c, input logic [15:0] d);
-    logic [17:0] sum;
-    logic [16:0] fold;
-    sum  = 18'(a) + 18'(b) + 18'(c) + 18'(d);
-    fold = 17'(sum[15:0]) + 17'(sum[17:16]);
-    return fold[15:0] + 16'(fold[16]);
+  // End-around carry of a plain sum of header words
+  function automatic logic [15:0] ones_fold(input logic [TOTAL_BITS-1:0] total);
+    logic [16:0] once;
+    once = 17'(total[15:0]) + 17'(total[TOTAL_BITS-1:16]);
+    return once[15:0] + 16'(once[16]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -110,12 +110,13 @@ module cpr_ingress
 
   logic                        check_valid;
   ring_index_t                 check_entry;
-  logic [15:0]                 check_partial [PARTIALS];
+  logic [PARTIAL_BITS-1:0]     check_partial [PARTIALS];
   logic                        check_fields_ok;
   source_t                     check_source;
   group_t                      check_group;
   seq_t                        check_seq;
   user_flags_t                 check_user_flags;
+  logic [TOTAL_BITS-1:0]       check_total;
   logic [15:0]                 check_sum;
 
   ring_index_t                 lookup_index;
@@ -128,7 +129,8 @@ module cpr_ingress
   ring_index_t                 slot_index;
   logic                        slot_pending;
   ring_pointer_t               slot_pointer_next;
-  age_t                        slot_age;
+  age_t                        record_age [RING_DEPTH];
+  logic [RING_DEPTH-1:0]       record_expired;
   logic                        admission_expired;
   logic                        slot_granted;
   logic                        slot_done;
@@ -245,6 +247,9 @@ module cpr_ingress
   // ---------------------------------------------------------------------------
   // Header checksum, first adder stage
   // ---------------------------------------------------------------------------
+  // The partial sums are plain binary sums. The end-around carry is taken
+  // once on the total in the second stage, which gives the same ones'
+  // complement sum and keeps the carry folds off the path from the input.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
@@ -256,10 +261,10 @@ module cpr_ingress
   always_ff @(posedge clk) begin
     if (header_taken) begin
       for (int part = 0; part < PARTIALS; part++) begin
-        check_partial[part] <= ones_sum4(header_word(s_axis_tdata, PARTIAL_WORDS * part),
-                                         header_word(s_axis_tdata, PARTIAL_WORDS * part + 1),
-                                         header_word(s_axis_tdata, PARTIAL_WORDS * part + 2),
-                                         header_word(s_axis_tdata, PARTIAL_WORDS * part + 3));
+        check_partial[part] <= PARTIAL_BITS'(header_word(s_axis_tdata, PARTIAL_WORDS * part)) +
+            PARTIAL_BITS'(header_word(s_axis_tdata, PARTIAL_WORDS * part + 1)) +
+            PARTIAL_BITS'(header_word(s_axis_tdata, PARTIAL_WORDS * part + 2)) +
+            PARTIAL_BITS'(header_word(s_axis_tdata, PARTIAL_WORDS * part + 3));
       end
       check_entry      <= alloc_index;
       check_fields_ok  <= beat_byte(s_axis_tdata, HDR_VERSION_BYTE) == cfg.version &&
@@ -275,8 +280,9 @@ module cpr_ingress
   end
 
   // Second adder stage feeds the packet record directly
-  assign check_sum = ones_sum4(check_partial[0], check_partial[1], check_partial[2],
-                               check_partial[3]);
+  assign check_total = TOTAL_BITS'(check_partial[0]) + TOTAL_BITS'(check_partial[1]) +
+      TOTAL_BITS'(check_partial[2]) + TOTAL_BITS'(check_partial[3]);
+  assign check_sum   = ones_fold(check_total);
 
   // ---------------------------------------------------------------------------
   // Packet records
@@ -361,11 +367,12 @@ module cpr_ingress
   // ---------------------------------------------------------------------------
   // Slot request and admission bound
   // ---------------------------------------------------------------------------
-  // The age of the record at the slot pointer is recomputed every cycle from
-  // its stamp, so it is right from the cycle the record is first used.
+  // Every record is aged each cycle from its stamp, so the age is right from
+  // the cycle a record is first used. The ages do not depend on the grant, so
+  // the path through the buffer's arbiter ends at the slot pointer.
   assign slot_index        = slot_pointer[RING_BITS-1:0];
   assign slot_pending      = slot_pointer != lookup_pointer;
-  assign admission_expired = slot_age >= AGE_BITS'(cfg.admission_bound);
+  assign admission_expired = record_expired[slot_index];
   assign slot_granted      = slot.req_valid && slot.grant;
   assign slot_done         = slot_pending && (!ring[slot_index].routed || slot_granted || admission_expired);
   assign slot_pointer_next = slot_pointer + ring_pointer_t'(slot_done);
@@ -376,7 +383,15 @@ module cpr_ingress
   assign slot.req_flags  = ring[slot_index].user_flags;
 
   always_ff @(posedge clk) begin
-    slot_age <= cycle_count + 1'b1 - ring[slot_pointer_next[RING_BITS-1:0]].stamp;
+    for (int entry = 0; entry < RING_DEPTH; entry++) begin
+      record_age[entry] <= cycle_count + 1'b1 - ring[entry].stamp;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < RING_DEPTH; entry++) begin
+      record_expired[entry] = record_age[entry] >= AGE_BITS'(cfg.admission_bound);
+    end
   end
 
   // ---------------------------------------------------------------------------
