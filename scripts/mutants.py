@@ -16,6 +16,7 @@ a wall-clock time-out is no kill.
 """
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -185,6 +186,29 @@ def apply_row(row, tree):
     return True
 
 
+def run_row(row, args):
+    tree = os.path.join(args.build, row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply_row(row, tree):
+        return "gone", "line has changed, row must leave the table"
+    result = os.path.join("build", "test", row["test"] + ".result")
+    try:
+        subprocess.run(["make", "--no-print-directory", result], cwd=tree,
+                       capture_output=True, text=True, timeout=args.timeout)
+        verdict = open(os.path.join(tree, result)).read().strip()
+    except subprocess.TimeoutExpired:
+        verdict = "TIMEOUT wall clock"
+    except FileNotFoundError:
+        verdict = "NORESULT"
+    if verdict.startswith("FAIL") and "build error" not in verdict \
+            and "no stimulus" not in verdict:
+        return "killed", verdict
+    if verdict.startswith("PASS"):
+        return "survived", verdict
+    return "error", verdict
+
+
 def run(args):
     rows = read_table(args.table)
     enabled = set()
@@ -193,43 +217,31 @@ def run(args):
             text = text.split("#")[0].strip()
             if text:
                 enabled.add(text)
-    killed = survived = errors = 0
+    chosen = [row for row in rows if row["unit"] in enabled]
     for row in rows:
         if row["unit"] not in enabled:
-            print(f"{row['id']} {row['unit']}: not enabled")
-            continue
-        tree = os.path.join(args.build, row["id"])
-        shutil.rmtree(tree, ignore_errors=True)
-        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply_row(row, tree):
-            print(f"{row['id']} {row['file']}:{row['line']}: line has changed, row must leave the table")
-            errors += 1
-            continue
-        result = os.path.join("build", "test", row["test"] + ".result")
-        try:
-            subprocess.run(["make", "--no-print-directory", result], cwd=tree,
-                           capture_output=True, text=True, timeout=args.timeout)
-            verdict = open(os.path.join(tree, result)).read().strip()
-        except subprocess.TimeoutExpired:
-            verdict = "TIMEOUT"
-        except FileNotFoundError:
-            verdict = "NORESULT"
-        if verdict.startswith("FAIL") and "build error" not in verdict and "no stimulus" not in verdict:
+            print(f"{row['id']} {row['unit']}: unit not enabled")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, args), chosen))
+    waived = read_waivers(args.waivers)
+    killed = survived = errors = excused = 0
+    for row, (status, verdict) in zip(chosen, outcomes):
+        if status == "killed":
             killed += 1
-            status = "killed"
-        elif verdict.startswith("PASS"):
+        elif status == "survived" and row["id"] in waived:
+            excused += 1
+            status = "survived, waived: " + waived[row["id"]]
+        elif status == "survived":
             survived += 1
             status = "SURVIVED"
         else:
             errors += 1
             status = "no kill (" + verdict.split("\n")[0] + ")"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {status}")
-    waived = read_waivers(args.waivers)
-    unexcused = survived - len([row for row in rows if row["id"] in waived
-                                and row["unit"] in enabled])
-    print(f"mutants: {killed} killed, {survived} survived, {errors} not run, {len(waived)} waived")
-    print(f"mutants: {killed} passed, {max(unexcused, 0) + errors} failed")
-    return 0 if unexcused <= 0 and errors == 0 else 1
+    print(f"mutants: {killed} killed, {survived} survived, {excused} waived, "
+          f"{errors} not killed by a check")
+    print(f"mutants: {killed + excused} passed, {survived + errors} failed")
+    return 0 if survived == 0 and errors == 0 else 1
 
 
 def read_waivers(path):
@@ -254,6 +266,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     if args.action == "draw":
