@@ -1,0 +1,1134 @@
+// =============================================================================
+// tb_stream_tests.svh : directed tests of the reorder streams
+// =============================================================================
+
+  int unsigned random_state;
+  bit          refused_scratch;
+  seq_t        flush_pattern_seq [5] = '{32'hA00, 32'hA01, 32'hA03, 32'hA05, 32'hA01};
+
+  function automatic int unsigned next_random();
+    random_state = random_state * 32'd1664525 + 32'd1013904223;
+    return random_state >> 8;
+  endfunction
+
+  task automatic expect_counts(int late, int duplicate, int overrun);
+    if (model.count_late != late) begin
+      fail($sformatf("%0d late, expected %0d", model.count_late, late));
+    end
+    if (model.count_duplicate != duplicate) begin
+      fail($sformatf("%0d duplicates, expected %0d", model.count_duplicate, duplicate));
+    end
+    if (model.count_overrun != overrun) begin
+      fail($sformatf("%0d overruns, expected %0d", model.count_overrun, overrun));
+    end
+  endtask
+
+  task automatic expect_stream(int stream, int real_count, int fill_count);
+    if (model.count_real[stream] != real_count) begin
+      fail($sformatf("stream %0d sent %0d packets, expected %0d", stream,
+                     model.count_real[stream], real_count));
+    end
+    if (model.count_fill[stream] != fill_count) begin
+      fail($sformatf("stream %0d sent %0d fills, expected %0d", stream,
+                     model.count_fill[stream], fill_count));
+    end
+  endtask
+
+  function automatic int last_result(int port);
+    if (commit_results[port].size() == 0) begin
+      return -1;
+    end
+    return commit_results[port][$];
+  endfunction
+
+  // Poll the early check until a position reads late, and return that cycle
+  task automatic find_decision(int stream, seq_t seq, longint limit, output longint decided);
+    bit     late;
+    bit     duplicate;
+    longint start;
+    start   = cycle;
+    decided = -1;
+    while (decided < 0 && (cycle - start < limit)) begin
+      early_probe(stream, seq, late, duplicate);
+      if (late) begin
+        decided = cycle;
+      end
+    end
+    early_idle();
+    if (decided < 0) begin
+      fail($sformatf("stream %0d seq %0h never decided", stream, seq));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // In-order packets on eight streams
+  // ---------------------------------------------------------------------------
+  task automatic test_in_order();
+    start_test("in_order", 4, 4);
+    for (int stream = 0; stream < 8; stream++) begin
+      shadow_record[stream] = make_route(stream, stream % NUM_PORTS);
+    end
+    commit_routes(32'd100);
+    for (int index = 0; index < 48; index++) begin
+      for (int stream = 0; stream < 8; stream++) begin
+        queue_commit((stream + index) % NUM_PORTS, stream, 32'd100 + 32'(index), 0);
+      end
+    end
+    for (int stream = 0; stream < 8; stream++) begin
+      wait_head(stream, 32'd148, 20_000);
+    end
+    wait_idle(10_000);
+    for (int stream = 0; stream < 8; stream++) begin
+      expect_stream(stream, 48, 0);
+    end
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packets displaced by up to three positions
+  // ---------------------------------------------------------------------------
+  task automatic test_displaced();
+    seq_t order [8][64];
+    start_test("displaced", 20, 4);
+    random_state = 32'd11;
+    for (int stream = 0; stream < 8; stream++) begin
+      shadow_record[stream] = make_route(stream, (stream + 1) % NUM_PORTS);
+      for (int index = 0; index < 64; index++) begin
+        order[stream][index] = 32'd200 + 32'(index);
+      end
+      for (int block = 0; block < 64; block += 4) begin
+        for (int index = 3; index > 0; index--) begin
+          int   other;
+          seq_t swap;
+          other                        = int'(next_random() % 32'(index + 1));
+          swap                         = order[stream][block+index];
+          order[stream][block+index]   = order[stream][block+other];
+          order[stream][block+other]   = swap;
+        end
+      end
+    end
+    commit_routes(32'd200);
+    for (int index = 0; index < 64; index++) begin
+      for (int stream = 0; stream < 8; stream++) begin
+        queue_commit((stream + index) % NUM_PORTS, stream, order[stream][index], 0);
+      end
+    end
+    for (int stream = 0; stream < 8; stream++) begin
+      wait_head(stream, 32'd264, 20_000);
+    end
+    wait_idle(10_000);
+    for (int stream = 0; stream < 8; stream++) begin
+      expect_stream(stream, 64, 0);
+    end
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commit to releasable and release request to response
+  // ---------------------------------------------------------------------------
+  task automatic test_release_latency();
+    int     worst_releasable;
+    longint taken;
+    start_test("release_latency", 4, 4);
+    shadow_record[5] = make_route(5, 1);
+    commit_routes(32'd1000);
+    worst_releasable = 0;
+    for (int index = 0; index < 8; index++) begin
+      egress_enable[1] = 1'b0;
+      queue_commit(index % NUM_PORTS, 5, 32'd1000 + 32'(index), 0);
+      taken = -1;
+      while (taken < 0) begin
+        @(posedge clk);
+        if (commit_taken[index % NUM_PORTS]) begin
+          taken = cycle;
+        end
+      end
+      while (!release_bus[1].releasable[5] && (cycle - taken < 50)) begin
+        @(posedge clk);
+      end
+      if (!release_bus[1].releasable[5]) begin
+        fail("held head never became releasable");
+      end else if (int'(cycle - taken) > worst_releasable) begin
+        worst_releasable = int'(cycle - taken);
+      end
+      @(negedge clk);
+      egress_enable[1] = 1'b1;
+      wait_head(5, 32'd1001 + 32'(index), 100);
+    end
+    wait_idle(1000);
+    $display("[%0d] %s: commit to releasable %0d cycles, release %0d to %0d cycles", cycle,
+             test_name, worst_releasable, release_latency_min, release_latency_max);
+    if (worst_releasable > COMMIT_BUDGET) begin
+      fail($sformatf("commit to releasable %0d cycles, budget %0d", worst_releasable,
+                     COMMIT_BUDGET));
+    end
+    if (release_latency_max > RELEASE_BUDGET) begin
+      fail($sformatf("release response after %0d cycles, budget %0d", release_latency_max,
+                     RELEASE_BUDGET));
+    end
+    expect_stream(5, 8, 0);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A hole filled at its timeout, with arrivals on each side of the bounds
+  // ---------------------------------------------------------------------------
+  task automatic test_fill_at_expiry();
+    longint due;
+    longint decided;
+    longint timeout_cycles;
+    start_test("fill_at_expiry", 2, 4);
+    timeout_cycles = 2 * PRESCALER;
+    for (int stream = 0; stream < 3; stream++) begin
+      shadow_record[stream] = make_route(stream, stream);
+    end
+    commit_routes(32'd5000);
+    for (int index = 0; index < 3; index++) begin
+      for (int stream = 0; stream < 3; stream++) begin
+        queue_commit(stream, stream, 32'd5000 + 32'(index), 0);
+      end
+    end
+    wait_idle(1000);
+    set_g(32'd5007);
+    due = cycle;
+    queue_commit(1, 1, 32'd5003, due + timeout_cycles - 1);
+    queue_commit(2, 2, 32'd5003, due + timeout_cycles + DECISION_SLACK + 1);
+    find_decision(0, 32'd5003, 4 * timeout_cycles, decided);
+    $display("[%0d] %s: decided %0d cycles after due, bounds %0d to %0d", cycle, test_name,
+             decided - due, timeout_cycles, timeout_cycles + DECISION_SLACK);
+    if ((decided - due < timeout_cycles) || (decided - due > timeout_cycles + DECISION_SLACK)) begin
+      fail($sformatf("decision %0d cycles after due", decided - due));
+    end
+    wait_idle(2000);
+    for (int stream = 0; stream < 3; stream++) begin
+      wait_head(stream, 32'd5004, 1000);
+    end
+    if (last_result(1) != int'(COMMIT_HELD)) begin
+      fail("arrival before the timeout was not held");
+    end
+    if (last_result(2) != int'(COMMIT_LATE)) begin
+      fail("arrival after the decision bound was not late");
+    end
+    expect_stream(0, 3, 1);
+    expect_stream(1, 4, 0);
+    expect_stream(2, 3, 1);
+    expect_counts(1, 0, 0);
+    end_test();
+  endtask
+
+  // Commit one packet and wait for its answer
+  task automatic commit_now(int port, int stream, seq_t seq, output int result);
+    longint start;
+    queue_commit(port, stream, seq, 0);
+    start = cycle;
+    while (((commit_queue[port].size() > 0) || commit_busy[port] || (commit_wait[port].size() > 0))
+           && (cycle - start < 100)) begin
+      @(negedge clk);
+    end
+    result = last_result(port);
+  endtask
+
+  task automatic expect_result(int result, commit_result_e expected, string what);
+    if (result != int'(expected)) begin
+      fail($sformatf("%s: answer %0d, expected %s", what, result, expected.name()));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Duplicate while the original is held, late after release
+  // ---------------------------------------------------------------------------
+  task automatic test_duplicate_late();
+    int result;
+    bit late;
+    bit duplicate;
+    start_test("duplicate_late", 8, 4);
+    shadow_record[3] = make_route(3, 2);
+    commit_routes(32'd300);
+    egress_enable[2] = 1'b0;
+    commit_now(0, 3, 32'd301, result);
+    expect_result(result, COMMIT_HELD, "first copy of 301");
+    commit_now(1, 3, 32'd301, result);
+    expect_result(result, COMMIT_DUPLICATE, "second copy of 301");
+    wait_cycles(4);
+    early_probe(3, 32'd301, late, duplicate);
+    if (late || !duplicate) begin
+      fail($sformatf("early check of held 301: late %0d duplicate %0d", late, duplicate));
+    end
+    early_probe(3, 32'd299, late, duplicate);
+    if (!late || duplicate) begin
+      fail($sformatf("early check of 299: late %0d duplicate %0d", late, duplicate));
+    end
+    early_probe(3, 32'd300, late, duplicate);
+    if (late || duplicate) begin
+      fail($sformatf("early check of free 300: late %0d duplicate %0d", late, duplicate));
+    end
+    early_idle();
+    commit_now(2, 3, 32'd300, result);
+    expect_result(result, COMMIT_HELD, "300");
+    @(negedge clk);
+    egress_enable[2] = 1'b1;
+    wait_head(3, 32'd302, 200);
+    commit_now(3, 3, 32'd300, result);
+    expect_result(result, COMMIT_LATE, "300 after its release");
+    commit_now(0, 3, 32'd301, result);
+    expect_result(result, COMMIT_LATE, "301 after its release");
+    wait_idle(1000);
+    expect_stream(3, 2, 0);
+    expect_counts(2, 1, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Overrun moves the force point, and the stream recovers
+  // ---------------------------------------------------------------------------
+  task automatic test_overrun();
+    int     result;
+    longint overrun_cycle;
+    start_test("overrun", 50, 4);
+    shadow_record[7] = make_route(7, 3);
+    commit_routes(32'h1000);
+    egress_enable[3] = 1'b0;
+    for (int offset = 1; offset < WINDOW; offset++) begin
+      queue_commit(offset % NUM_PORTS, 7, 32'h1000 + 32'(offset), 0);
+    end
+    wait_idle(1000);
+    commit_now(0, 7, 32'h1000 + 32'(WINDOW), result);
+    expect_result(result, COMMIT_OVERRUN, "first position past the window");
+    commit_now(1, 7, 32'h1000 + 32'(WINDOW), result);
+    expect_result(result, COMMIT_LATE, "position past the window and below the force point");
+    commit_now(2, 7, 32'h1002 + 32'(WINDOW), result);
+    expect_result(result, COMMIT_OVERRUN, "second overrun");
+    commit_now(3, 7, 32'h1001 + 32'(WINDOW), result);
+    expect_result(result, COMMIT_LATE, "position below the moved force point");
+    @(negedge clk);
+    egress_enable[3] = 1'b1;
+    overrun_cycle    = cycle;
+    wait_head(7, 32'h1003 + 32'(WINDOW), 200);
+    $display("[%0d] %s: window emptied %0d cycles after the output resumed", cycle, test_name,
+             cycle - overrun_cycle);
+    for (int offset = 3; offset <= 6; offset++) begin
+      queue_commit(offset % NUM_PORTS, 7, 32'h1000 + 32'(WINDOW + offset), 0);
+    end
+    wait_head(7, 32'h1007 + 32'(WINDOW), 200);
+    wait_idle(1000);
+    expect_stream(7, WINDOW - 1 + 4, 4);
+    expect_counts(2, 0, 2);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A hole on the 2^32 wrap
+  // ---------------------------------------------------------------------------
+  task automatic test_wrap();
+    int result;
+    start_test("wrap", 2, 4);
+    shadow_record[9] = make_route(9, 1);
+    commit_routes(32'hFFFF_FFFC);
+    for (int offset = 0; offset < 8; offset++) begin
+      if (offset != 3) begin
+        queue_commit(offset % NUM_PORTS, 9, 32'hFFFF_FFFC + 32'(offset), 0);
+      end
+    end
+    wait_head(9, 32'd4, 2000);
+    commit_now(1, 9, 32'hFFFF_FFFD, result);
+    expect_result(result, COMMIT_LATE, "FFFFFFFD after its release");
+    commit_now(2, 9, 32'hFFFF_FFFF, result);
+    expect_result(result, COMMIT_LATE, "FFFFFFFF after its fill");
+    wait_idle(1000);
+    expect_stream(9, 7, 1);
+    expect_counts(2, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A packet on each side of its fill decision
+  // ---------------------------------------------------------------------------
+  task automatic race_setup(output longint start, output longint due);
+    shadow_record[0] = make_route(0, 0);
+    start = cycle;
+    commit_routes(32'h2000);
+    for (int offset = 0; offset < 3; offset++) begin
+      queue_commit(offset, 0, 32'h2000 + 32'(offset), 0);
+    end
+    while (cycle < start + 40) begin
+      @(negedge clk);
+    end
+    set_g(32'h2007);
+    due = cycle;
+  endtask
+
+  task automatic test_fill_race();
+    longint start;
+    longint due;
+    longint decided;
+    int     offset_of_decision;
+    int     outcome [int];
+    int     transitions;
+    start_test("fill_race_probe", 1, 4);
+    race_setup(start, due);
+    find_decision(0, 32'h2003, 1000, decided);
+    offset_of_decision = int'(decided - start);
+    $display("[%0d] %s: decided %0d cycles after due", cycle, test_name, decided - due);
+    wait_head(0, 32'h2004, 500);
+    expect_stream(0, 3, 1);
+    end_test();
+    for (int offset = -4; offset <= 2; offset++) begin
+      start_test($sformatf("fill_race_%0d", offset), 1, 4);
+      race_setup(start, due);
+      queue_commit(3, 0, 32'h2003, start + longint'(offset_of_decision + offset));
+      wait_idle(1000);
+      wait_head(0, 32'h2004, 500);
+      outcome[offset] = last_result(3);
+      if (outcome[offset] == int'(COMMIT_HELD)) begin
+        expect_stream(0, 4, 0);
+      end else begin
+        expect_stream(0, 3, 1);
+      end
+      end_test();
+    end
+    start_test("fill_race_order", 1, 4);
+    transitions = 0;
+    for (int offset = -4; offset <= 2; offset++) begin
+      commit_result_e answer;
+      answer = commit_result_e'(outcome[offset]);
+      $display("[%0d] %s: commit at decision %0d: %s", cycle, test_name, offset, answer.name());
+      if ((outcome[offset] != int'(COMMIT_HELD)) && (outcome[offset] != int'(COMMIT_LATE))) begin
+        fail("packet near its decision neither held nor late");
+      end
+      if ((offset > -4) && (outcome[offset] != outcome[offset-1])) begin
+        transitions++;
+        if (outcome[offset] != int'(COMMIT_LATE)) begin
+          fail("a later packet was held after an earlier one was late");
+        end
+      end
+    end
+    if (outcome[-4] != int'(COMMIT_HELD) || outcome[2] != int'(COMMIT_LATE)) begin
+      fail("the decision does not fall inside the swept cycles");
+    end
+    if (transitions != 1) begin
+      fail($sformatf("%0d changes of outcome across the decision", transitions));
+    end
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Hole expiry against the timeout at a given slice rate
+  // ---------------------------------------------------------------------------
+  task automatic test_expiry_timing(int timeout_ticks, int slice_cycles, string name);
+    localparam int HOLES = 4;
+    seq_t   base;
+    seq_t   hole     [HOLES];
+    longint due      [HOLES];
+    longint timeout_cycles;
+    longint earliest;
+    longint latest;
+    seq_t   last_slice;
+    start_test(name, timeout_ticks, 4);
+    timeout_cycles = longint'(timeout_ticks) * PRESCALER;
+    base           = 32'h0003_0000;
+    for (int stream = 0; stream < HOLES; stream++) begin
+      shadow_record[stream] = make_route(stream, stream);
+      hole[stream]          = base + 32'(4 + 3 * stream);
+      due[stream]           = -1;
+    end
+    commit_routes(base);
+    auto_g     = 1'b0;
+    last_slice = hole[HOLES-1] + 32'd6;
+    for (seq_t slice = base; slice != last_slice; slice++) begin
+      int interval;
+      interval = slice_cycles + ((slice_cycles > 64) ? 17 * int'(slice % 4) : 0);
+      @(negedge clk);
+      g = slice;
+      model.note_g(cycle, slice);
+      for (int stream = 0; stream < HOLES; stream++) begin
+        if (slice == hole[stream] + 32'd4) begin
+          due[stream] = cycle;
+        end
+        if (slice != hole[stream]) begin
+          queue_commit(stream, stream, slice, 0);
+        end
+      end
+      wait_cycles(interval - 1);
+    end
+    for (int stream = 0; stream < HOLES; stream++) begin
+      wait_head(stream, last_slice, timeout_cycles + 4000);
+    end
+    wait_idle(10_000);
+    earliest = 1 << 40;
+    latest   = -1;
+    for (int stream = 0; stream < HOLES; stream++) begin
+      longint key;
+      longint delay;
+      key = model.held_key(stream, hole[stream]);
+      if (!model.fill_cycle.exists(key)) begin
+        fail($sformatf("hole %0h of stream %0d was not filled", hole[stream], stream));
+        continue;
+      end
+      delay = model.fill_cycle[key] - due[stream];
+      earliest = (delay < earliest) ? delay : earliest;
+      latest   = (delay > latest) ? delay : latest;
+      if ((delay < timeout_cycles) || (delay > timeout_cycles + DECISION_SLACK)) begin
+        fail($sformatf("hole of stream %0d released %0d cycles after due, bounds %0d to %0d",
+                       stream, delay, timeout_cycles, timeout_cycles + DECISION_SLACK));
+      end
+      expect_stream(stream, int'(last_slice - base) - 1, 1);
+    end
+    $display("[%0d] %s: fills released %0d to %0d cycles after due, timeout %0d cycles", cycle,
+             test_name, earliest, latest, timeout_cycles);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Four holes on one output decided together
+  // ---------------------------------------------------------------------------
+  task automatic test_four_holes();
+    localparam int FIRST = 10;
+    longint due;
+    longint rise [4];
+    longint timeout_cycles;
+    int     pending;
+    start_test("four_holes", 2, 4);
+    timeout_cycles = 2 * PRESCALER;
+    for (int index = 0; index < 4; index++) begin
+      shadow_record[FIRST+index] = make_route(FIRST + index, 2);
+      rise[index]                = -1;
+    end
+    commit_routes(32'h500);
+    for (int offset = 0; offset < 5; offset++) begin
+      for (int index = 0; index < 4; index++) begin
+        if (offset != 2) begin
+          queue_commit(index, FIRST + index, 32'h500 + 32'(offset), 0);
+        end
+      end
+    end
+    wait_idle(1000);
+    egress_enable[2] = 1'b0;
+    set_g(32'h506);
+    due     = cycle;
+    pending = 4;
+    while ((pending > 0) && (cycle - due < 4 * timeout_cycles)) begin
+      @(posedge clk);
+      for (int index = 0; index < 4; index++) begin
+        if ((rise[index] < 0) && release_bus[2].releasable[FIRST+index]) begin
+          rise[index] = cycle;
+          pending--;
+        end
+      end
+    end
+    for (int index = 0; index < 4; index++) begin
+      $display("[%0d] %s: stream %0d releasable %0d cycles after due", cycle, test_name,
+               FIRST + index, rise[index] - due);
+      if ((rise[index] < 0) || (rise[index] - due < timeout_cycles)
+          || (rise[index] - due > timeout_cycles + DECISION_SLACK)) begin
+        fail($sformatf("stream %0d hole decided outside its bounds", FIRST + index));
+      end
+      if (rise[index] != rise[0]) begin
+        fail("holes that expire together were not decided together");
+      end
+    end
+    @(negedge clk);
+    egress_enable[2] = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      wait_head(FIRST + index, 32'h505, 500);
+      expect_stream(FIRST + index, 4, 1);
+    end
+    wait_idle(1000);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Two holes in a row, the second due two timeouts after the first
+  // ---------------------------------------------------------------------------
+  task automatic test_consecutive_holes();
+    longint timeout_cycles;
+    start_test("consecutive_holes", 2, 4);
+    timeout_cycles = 2 * PRESCALER;
+    shadow_record[14] = make_route(14, 0);
+    commit_routes(32'h600);
+    auto_g = 1'b0;
+    queue_commit(0, 14, 32'h600, 0);
+    queue_commit(1, 14, 32'h601, 0);
+    wait_idle(1000);
+    set_g(32'h606);
+    wait_cycles(int'(3 * timeout_cycles));
+    set_g(32'h607);
+    wait_head(14, 32'h604, 6 * timeout_cycles);
+    queue_commit(2, 14, 32'h604, 0);
+    wait_head(14, 32'h605, 100);
+    wait_idle(1000);
+    expect_stream(14, 3, 2);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output stalled far past the window, then drained
+  // ---------------------------------------------------------------------------
+  task automatic test_stall_recovery();
+    localparam int STALLED = 100;
+    localparam int AFTER   = 28;
+    start_test("stall_recovery", 20, 4);
+    shadow_record[20] = make_route(20, 1);
+    commit_routes(32'h700);
+    egress_enable[1] = 1'b0;
+    for (int index = 0; index < STALLED; index++) begin
+      queue_commit(index % NUM_PORTS, 20, 32'h700 + 32'(index), cycle + 40 * index);
+    end
+    wait_idle(40 * STALLED + 1000);
+    wait_cycles(2000);
+    @(negedge clk);
+    egress_enable[1] = 1'b1;
+    wait_head(20, 32'h700 + 32'(STALLED), 2000);
+    for (int index = 0; index < AFTER; index++) begin
+      queue_commit(index % NUM_PORTS, 20, 32'h700 + 32'(STALLED + index), cycle + 40 * index);
+    end
+    wait_head(20, 32'h700 + 32'(STALLED + AFTER), 40 * AFTER + 1000);
+    wait_idle(1000);
+    expect_stream(20, WINDOW + AFTER, STALLED - WINDOW);
+    expect_counts(0, 0, STALLED - WINDOW);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One lost packet with a timeout longer than the window
+  // ---------------------------------------------------------------------------
+  task automatic test_lost_packet();
+    localparam int PACKETS = 64;
+    localparam int LOST    = 5;
+    start_test("lost_packet", 200, 4);
+    shadow_record[21] = make_route(21, 0);
+    commit_routes(32'h900);
+    for (int index = 0; index < PACKETS; index++) begin
+      if (index != LOST) begin
+        queue_commit(index % NUM_PORTS, 21, 32'h900 + 32'(index), cycle + 40 * index);
+      end
+    end
+    wait_head(21, 32'h900 + 32'(PACKETS), 40 * PACKETS + 1000);
+    wait_idle(1000);
+    expect_stream(21, PACKETS - 2, 2);
+    expect_counts(0, 0, 1);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flush under traffic
+  // ---------------------------------------------------------------------------
+  task automatic test_flush_traffic();
+    bit refused;
+    int result;
+    start_test("flush_traffic", 200, 4);
+    shadow_record[30] = make_route(30, 3);
+    shadow_record[31] = make_route(31, 2);
+    commit_routes(32'hA00);
+    for (int index = 0; index < 40; index++) begin
+      queue_commit(3, 31, 32'hA00 + 32'(index), cycle + 7 * index);
+    end
+    egress_enable[3] = 1'b0;
+    foreach (flush_pattern_seq[index]) begin
+      queue_commit(index % 3, 30, flush_pattern_seq[index], 0);
+    end
+    wait_cycles(20);
+    flush_command(30, refused);
+    if (refused) begin
+      fail("flush of an attached stream refused");
+    end
+    flush_command(31, refused);
+    if (!refused) begin
+      fail("second flush accepted while one runs");
+    end
+    commit_now(0, 30, 32'hA04, result);
+    expect_result(result, COMMIT_LATE, "hole below the flush point");
+    commit_now(1, 30, 32'hA07, result);
+    expect_result(result, COMMIT_HELD, "packet past the flush point");
+    commit_now(2, 30, 32'hA03, result);
+    expect_result(result, COMMIT_DUPLICATE, "held packet below the flush point");
+    @(negedge clk);
+    egress_enable[3] = 1'b1;
+    wait_head(30, 32'hA06, 500);
+    wait_cycles(50);
+    if (model.next_expected[30] != 32'hA06) begin
+      fail("flush ran past its point");
+    end
+    commit_now(1, 30, 32'hA06, result);
+    expect_result(result, COMMIT_HELD, "first position after the flush");
+    wait_head(30, 32'hA08, 500);
+    wait_head(31, 32'hA28, 2000);
+    wait_idle(1000);
+    expect_stream(30, 6, 2);
+    expect_stream(31, 40, 0);
+    expect_counts(1, 2, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flush of detached, detaching and attaching streams
+  // ---------------------------------------------------------------------------
+  task automatic test_flush_detached();
+    bit   refused;
+    int   result;
+    seq_t armed_boundary;
+    start_test("flush_detached", 200, 4);
+    shadow_record[40] = make_route(40, 0);
+    commit_routes(32'hB00);
+    flush_command(41, refused);
+    if (!refused) begin
+      fail("flush of a detached stream accepted");
+    end
+    queue_commit(0, 40, 32'hB01, 0);
+    wait_idle(1000);
+    shadow_record[40] = '0;
+    shadow_record[42] = make_route(42, 1);
+    arm_commit(32'hB05, armed_boundary);
+    if (armed_boundary != 32'hB05) begin
+      fail("boundary of the detaching commit");
+    end
+    wait_cycles(20);
+    if (route.retire_ready) begin
+      fail("retire_ready with a detaching stream below the boundary");
+    end
+    flush_command(40, refused);
+    if (refused) begin
+      fail("flush of a detaching stream refused");
+    end
+    wait_head(40, 32'hB05, 500);
+    flush_command(42, refused);
+    if (refused) begin
+      fail("flush of an attaching stream refused");
+    end
+    retire_commit(1000);
+    flush_command(40, refused);
+    if (!refused) begin
+      fail("flush of a detached stream accepted after retirement");
+    end
+    commit_now(2, 40, 32'hB04, result);
+    expect_result(result, COMMIT_LATE, "commit for a stream detached since its lookup");
+    wait_idle(1000);
+    expect_stream(40, 1, 4);
+    expect_counts(1, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A boundary inside the window with a route switch
+  // ---------------------------------------------------------------------------
+  task automatic test_boundary_switch();
+    seq_t armed_boundary;
+    start_test("boundary_switch", 200, 4);
+    shadow_record[50] = make_route(50, 0);
+    shadow_record[51] = make_route(51, 1);
+    commit_routes(32'hC00);
+    for (int offset = 0; offset < 6; offset++) begin
+      queue_commit(offset % NUM_PORTS, 50, 32'hC00 + 32'(offset), 0);
+      queue_commit((offset + 1) % NUM_PORTS, 51, 32'hC00 + 32'(offset), 0);
+    end
+    wait_head(50, 32'hC06, 500);
+    wait_head(51, 32'hC06, 500);
+    egress_enable[0] = 1'b0;
+    egress_enable[1] = 1'b0;
+    queue_commit(0, 50, 32'hC06, 0);
+    queue_commit(1, 50, 32'hC07, 0);
+    queue_commit(2, 51, 32'hC06, 0);
+    wait_idle(1000);
+    shadow_record[50]      = make_route(50, 2);
+    shadow_record[50].dest = 16'h7777;
+    shadow_record[51]      = '0;
+    shadow_record[52]      = make_route(52, 3);
+    arm_commit(32'hC0A, armed_boundary);
+    for (int offset = 8; offset < 10; offset++) begin
+      queue_commit(offset % NUM_PORTS, 50, 32'hC00 + 32'(offset), 0);
+    end
+    queue_commit(3, 51, 32'hC07, 0);
+    for (int offset = 10; offset < 14; offset++) begin
+      queue_commit(offset % NUM_PORTS, 50, 32'hC00 + 32'(offset), 0);
+      queue_commit((offset + 2) % NUM_PORTS, 52, 32'hC00 + 32'(offset), 0);
+    end
+    wait_idle(1000);
+    if (route.retire_ready) begin
+      fail("retire_ready before the heads reached the boundary");
+    end
+    @(negedge clk);
+    egress_enable[0] = 1'b1;
+    egress_enable[1] = 1'b1;
+    flush_command(51, refused_scratch);
+    retire_commit(2000);
+    queue_commit(0, 50, 32'hC0E, 0);
+    queue_commit(1, 52, 32'hC0E, 0);
+    wait_head(50, 32'hC0F, 1000);
+    wait_head(52, 32'hC0F, 1000);
+    wait_head(51, 32'hC0A, 1000);
+    wait_idle(1000);
+    expect_stream(50, 15, 0);
+    expect_stream(51, 8, 2);
+    expect_stream(52, 5, 0);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Back-to-back events on one stream, and the sustained event rate
+  // ---------------------------------------------------------------------------
+  task automatic test_back_to_back();
+    localparam int BURSTS = 50;
+    start_test("back_to_back", 200, 4);
+    shadow_record[60] = make_route(60, 0);
+    commit_routes(32'hD00);
+    for (int burst = 0; burst < BURSTS; burst++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        queue_commit(port, 60, 32'hD00 + 32'(4 * burst + 3 - port), cycle + 20 * burst);
+      end
+    end
+    wait_head(60, 32'hD00 + 32'(4 * BURSTS), 20 * BURSTS + 1000);
+    wait_idle(1000);
+    expect_stream(60, 4 * BURSTS, 0);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  task automatic test_event_rate();
+    localparam int ROUNDS = 100;
+    longint first;
+    longint offered_end;
+    start_test("event_rate", 200, 4);
+    for (int stream = 0; stream < 4; stream++) begin
+      shadow_record[56+stream] = make_route(56 + stream, stream);
+    end
+    commit_routes(32'hE00);
+    first = cycle + 10;
+    for (int round = 0; round < ROUNDS; round++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        queue_commit(port, 56 + port, 32'hE00 + 32'(round), first + 9 * round);
+      end
+    end
+    offered_end = first + 9 * ROUNDS;
+    for (int stream = 0; stream < 4; stream++) begin
+      wait_head(56 + stream, 32'hE00 + 32'(ROUNDS), 9 * ROUNDS + 1000);
+    end
+    $display("[%0d] %s: %0d commits and %0d releases offered over %0d cycles, done %0d cycles after the last offer",
+             cycle, test_name, 4 * ROUNDS, 4 * ROUNDS, 9 * ROUNDS, cycle - offered_end);
+    if (cycle - offered_end > 20) begin
+      fail("the stream pipeline fell behind 4 commits and 4 releases per 9 cycles");
+    end
+    wait_idle(1000);
+    for (int stream = 0; stream < 4; stream++) begin
+      expect_stream(56 + stream, ROUNDS, 0);
+    end
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Re-base to a lower count
+  // ---------------------------------------------------------------------------
+  task automatic test_rebase_lower();
+    bit   refused;
+    bit   late;
+    bit   duplicate;
+    seq_t armed_boundary;
+    start_test("rebase_lower", 2, 4);
+    shadow_record[5] = make_route(5, 0);
+    commit_routes(32'h10_0000);
+    for (int offset = 0; offset < 32; offset++) begin
+      if ((offset % 7) != 3) begin
+        queue_commit(offset % NUM_PORTS, 5, 32'h10_0000 + 32'(offset), 0);
+      end
+    end
+    wait_head(5, 32'h10_001C, 2000);
+    shadow_record[5] = '0;
+    arm_commit(32'h10_0030, armed_boundary);
+    flush_command(5, refused);
+    retire_commit(2000);
+    shadow_record[6] = make_route(6, 1);
+    arm_commit(32'h500, armed_boundary);
+    if ((armed_boundary != 32'h500) || (g != 32'h4FF)) begin
+      fail("re-base did not take the requested count");
+    end
+    retire_commit(1000);
+    early_probe(6, 32'h505, late, duplicate);
+    early_idle();
+    if (late || duplicate) begin
+      fail("new position read as decided right after the re-base");
+    end
+    for (int offset = 0; offset < 16; offset++) begin
+      if (offset != 3) begin
+        queue_commit(offset % NUM_PORTS, 6, 32'h500 + 32'(offset), 0);
+      end
+    end
+    wait_head(6, 32'h503, 500);
+    wait_cycles(20);
+    if (model.next_expected[6] != 32'h503) begin
+      fail("hole after the re-base filled before its timeout");
+    end
+    set_g(32'h520);
+    wait_head(6, 32'h510, 2000);
+    wait_idle(1000);
+    expect_stream(6, 15, 1);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Timeout raised after a fill decision
+  // ---------------------------------------------------------------------------
+  task automatic test_timeout_change();
+    int result;
+    start_test("timeout_change", 2, 4);
+    shadow_record[15] = make_route(15, 1);
+    commit_routes(32'h800);
+    auto_g           = 1'b0;
+    egress_enable[1] = 1'b0;
+    for (int step = 0; step < 30; step++) begin
+      set_g(32'h800 + 32'(step));
+      wait_cycles(PRESCALER - 1);
+    end
+    @(negedge clk);
+    cfg.timeout = 10'd20;
+    model.change_timeout(cycle, 20);
+    wait_cycles(4 * PRESCALER);
+    commit_now(1, 15, 32'h80F, result);
+    expect_result(result, COMMIT_LATE, "position decided before the timeout change");
+    @(negedge clk);
+    egress_enable[1] = 1'b1;
+    wait_head(15, 32'h81A, 40 * PRESCALER);
+    wait_idle(1000);
+    expect_stream(15, 0, 26);
+    expect_counts(1, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid traffic
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_traffic();
+    bit refused;
+    bit quiet;
+    start_test("reset_traffic", 4, 4);
+    shadow_record[2] = make_route(2, 2);
+    commit_routes(32'h40);
+    for (int index = 0; index < 40; index++) begin
+      queue_commit(index % NUM_PORTS, 2, 32'h40 + 32'(index), 0);
+    end
+    wait_cycles(25);
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      commit_queue[port].delete();
+      commit_wait[port].delete();
+      release_wait[port].delete();
+    end
+    model.queue.delete();
+    offer_in_reset   = 1'b1;
+    flush.cmd_valid  = 1'b1;
+    flush.cmd_stream = 6'd2;
+    quiet            = 1'b1;
+    @(posedge clk);
+    repeat (4) begin
+      @(posedge clk);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        quiet &= !commit_active[port] && !release_active[port];
+      end
+      quiet &= !flush.cmd_ack && !flush.running && !route.retire_ready && (events == '0);
+      quiet &= !early.late && !early.duplicate;
+    end
+    if (!quiet) begin
+      fail("an output was active in reset");
+    end
+    @(negedge clk);
+    flush.cmd_valid = 1'b0;
+    offer_in_reset  = 1'b0;
+    end_test_quietly();
+    start_test("reset_first_cycle", 4, 4);
+    flush_command(2, refused);
+    if (!refused) begin
+      fail("flush in the first cycle after reset accepted for a detached stream");
+    end
+    shadow_record[2] = make_route(2, 2);
+    commit_routes(32'h40);
+    for (int index = 0; index < 20; index++) begin
+      queue_commit(index % NUM_PORTS, 2, 32'h40 + 32'(index), 0);
+    end
+    wait_head(2, 32'h54, 1000);
+    wait_idle(1000);
+    expect_stream(2, 20, 0);
+    end_test();
+  endtask
+
+  task automatic end_test_quietly();
+    if (test_errors == 0) begin
+      tests_passed++;
+      $display("[%0d] PASS %s", cycle, test_name);
+    end else begin
+      tests_failed++;
+      $display("[%0d] FAIL %s (%0d testbench errors)", cycle, test_name, test_errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic with losses, copies, flushes, stalls and early checks
+  // ---------------------------------------------------------------------------
+  task automatic test_random();
+    localparam int STREAMS = 16;
+    localparam int PACKETS = 120;
+    seq_t last_seq;
+    start_test("random", 6, 4);
+    random_state = 32'd2024;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      shadow_record[stream] = make_route(stream, int'(next_random() % NUM_PORTS));
+    end
+    commit_routes(32'hF000);
+    random_early = 1'b1;
+    for (int index = 0; index < PACKETS; index++) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        int   roll;
+        int   shift;
+        seq_t seq;
+        roll  = int'(next_random() % 100);
+        shift = int'(next_random() % 4);
+        seq   = 32'hF000 + 32'(index);
+        if (roll < 3) begin
+          continue;
+        end
+        queue_commit(int'(next_random() % NUM_PORTS), stream, seq,
+                     cycle + 30 * index + 8 * shift);
+        if (roll > 96) begin
+          queue_commit(int'(next_random() % NUM_PORTS), stream, seq,
+                       cycle + 30 * index + 40 + int'(next_random() % 300));
+        end
+      end
+    end
+    last_seq = 32'hF000 + 32'(PACKETS);
+    for (int step = 0; step < 60; step++) begin
+      int choice;
+      wait_cycles(60);
+      choice = int'(next_random() % 10);
+      if (choice < 2) begin
+        int port;
+        port = int'(next_random() % NUM_PORTS);
+        @(negedge clk);
+        egress_enable[port] = 1'b0;
+        fork
+          begin
+            automatic int stalled = port;
+            wait_cycles(100 + int'(next_random() % 400));
+            egress_enable[stalled] = 1'b1;
+          end
+        join_none
+      end else if (choice < 4) begin
+        bit refused;
+        flush_command(int'(next_random() % (STREAMS + 2)), refused);
+      end
+    end
+    wait_cycles(1500);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      egress_enable[port] = 1'b1;
+    end
+    wait_idle(20_000);
+    set_g(last_seq + 32'd8);
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      wait_head(stream, last_seq, 20_000);
+    end
+    random_early = 1'b0;
+    wait_idle(2000);
+    $display("[%0d] %s: %0d held, %0d late, %0d duplicate, %0d overrun, %0d early checks, %0d decisions seen",
+             cycle, test_name, model.count_held, model.count_late, model.count_duplicate,
+             model.count_overrun, early_checks, model.ambiguous_resolved);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stale expiry after a release, with and without a route switch
+  // ---------------------------------------------------------------------------
+  task automatic test_release_mask(bit switch_route, string name);
+    seq_t armed_boundary;
+    int   result;
+    start_test(name, 1, 1);
+    shadow_record[33] = make_route(33, 0);
+    commit_routes(32'h3000);
+    auto_g = 1'b0;
+    if (switch_route) begin
+      shadow_record[33] = make_route(33, 1);
+    end
+    arm_commit(32'h3002, armed_boundary);
+    set_g(32'h3001);
+    wait_head(33, 32'h3001, 8 * PRESCALER);
+    set_g(32'h3002);
+    wait_head(33, 32'h3002, 8 * PRESCALER);
+    wait_cycles(6 * PRESCALER);
+    if (model.next_expected[33] != 32'h3002) begin
+      fail("position 3002 left before it was due");
+    end
+    commit_now(2, 33, 32'h3002, result);
+    expect_result(result, COMMIT_HELD, "packet for the head after two fills");
+    wait_head(33, 32'h3003, 200);
+    retire_commit(1000);
+    wait_idle(1000);
+    expect_stream(33, 1, 2);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Two lost packets due in consecutive slices, the second sent before its
+  // own timeout
+  // ---------------------------------------------------------------------------
+  task automatic test_consecutive_holes_timeout();
+    longint due;
+    longint timeout_cycles;
+    int     result;
+    start_test("consecutive_holes_timeout", 4, 1);
+    timeout_cycles = 4 * PRESCALER;
+    shadow_record[34] = make_route(34, 2);
+    commit_routes(32'h3100);
+    auto_g = 1'b0;
+    queue_commit(0, 34, 32'h3100, 0);
+    wait_idle(1000);
+    set_g(32'h3102);
+    wait_cycles(40);
+    set_g(32'h3103);
+    due = cycle;
+    while (cycle < due + timeout_cycles - 2) begin
+      @(negedge clk);
+    end
+    commit_now(1, 34, 32'h3102, result);
+    expect_result(result, COMMIT_HELD, "second packet just before its own timeout");
+    wait_head(34, 32'h3103, 1000);
+    wait_idle(1000);
+    expect_stream(34, 2, 1);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  task automatic run_tests();
+    test_in_order();
+    test_displaced();
+    test_release_latency();
+    test_fill_at_expiry();
+    test_duplicate_late();
+    test_overrun();
+    test_wrap();
+    test_fill_race();
+    test_expiry_timing(1, 8, "expiry_t1_fast");
+    test_expiry_timing(1, 864, "expiry_t1_slow");
+    test_expiry_timing(1000, 8, "expiry_t1000_fast");
+    test_expiry_timing(1000, 864, "expiry_t1000_slow");
+    test_four_holes();
+    test_consecutive_holes();
+    test_stall_recovery();
+    test_lost_packet();
+    test_flush_traffic();
+    test_flush_detached();
+    test_boundary_switch();
+    test_back_to_back();
+    test_event_rate();
+    test_rebase_lower();
+    test_timeout_change();
+    test_reset_traffic();
+    test_random();
+    test_release_mask(1'b1, "release_mask_stale_expiry");
+    test_release_mask(1'b0, "release_mask_same_output");
+    test_consecutive_holes_timeout();
+  endtask
