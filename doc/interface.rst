@@ -356,6 +356,8 @@ are filled by the normal rules.
 ---------------------
 
 A prescaler divides the clock by TICK (64 at reset) into microsecond ticks.
+TICK must be at least 2, because the record is written and read in separate
+cycles of each tick.
 At every tick G is written into a 1,024-entry record at the current tick
 index, and the entry written T ticks earlier is read back. G_exp becomes the
 maximum of G_exp and the value read, so G_exp never moves backwards, also
@@ -772,7 +774,7 @@ below gets pslverr and changes nothing. Such refusals are not counted.
 - RUN, TICK and LAG are locked. They can be written only while no stream is
   attached in the active copy and no commit is in progress, because they
   change the meaning of state already held.
-- RUN with size code 3, TICK with 0, LAG outside 1 to 16 or below J, TIMEOUT
+- RUN with size code 3, TICK below 2, LAG outside 1 to 16 or below J, TIMEOUT
   outside 1 to 1000, JUMP outside 1 to L, STREAM_CAP or OUTPUT_CAP of 0 or
   above 256 are out of range.
 - A write to a read-only register (ID, STATUS, STATION_SEQ, ARMED_BOUNDARY,

@@ -194,7 +194,7 @@ module cpr_ctrl
     end else if (!is_counter) begin
       case (address)
         REG_RUN:        write_refused = !locked_open || (merged[1:0] == SIZE_NONE);
-        REG_TICK:       write_refused = !locked_open || (merged[15:0] == '0);
+        REG_TICK:       write_refused = !locked_open || (merged[15:0] < 16'd2);
         REG_LAG: begin
           write_refused = !locked_open
                        || (merged[4:0] == '0)

@@ -498,7 +498,7 @@ class Model:
         if address == REG_RUN:
             return value & 3 != 3
         if address == REG_TICK:
-            return value != 0
+            return value >= 2
         if address == REG_LAG:
             return 1 <= value <= 16 and value >= regs[REG_JUMP]
         if address == REG_TIMEOUT:

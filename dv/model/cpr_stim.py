@@ -776,6 +776,7 @@ def scenario_apb_rules(seed=54):
     # Ranges
     stim.write(t, REG_RUN, 0x0103)
     stim.write(t, REG_TICK, 0)
+    stim.write(t, REG_TICK, 1)
     stim.write(t, REG_LAG, 0)
     stim.write(t, REG_LAG, 17)
     stim.write(t, REG_JUMP, 5)
