@@ -430,6 +430,11 @@ d < 0, or the fill of s is decided                   late, dropped       late
 d >= W                                               overrun, dropped    overrun
 ===================================================  ==================  ==========
 
+A packet is also late when its lookup used another table epoch than the one
+that routes its sequence at its commit. Only a re-base can bring such a
+packet back inside a window, when its input paused in mid-packet across the
+commit that detached its stream and the one that attached it again.
+
 An overrun also moves F (section 7.3) and sets the overrun cause. The slot of
 a dropped packet is freed. Its user flags are kept with the slot of a held
 packet and return with its release.

@@ -4,6 +4,7 @@
 
 // A commit is taken when valid and ready are both high. Exactly one response
 // follows, in order. Only a held packet passes its slot to the stream.
+// epoch is the rsp_epoch of the packet's lookup.
 interface cpr_commit_if;
   import cpr_pkg::*;
 
@@ -12,6 +13,7 @@ interface cpr_commit_if;
   stream_t        stream;
   seq_t           seq;
   slot_t          slot;
+  epoch_t         epoch;
 
   logic           rsp_valid;
   commit_result_e rsp_result;
@@ -21,6 +23,7 @@ interface cpr_commit_if;
     output stream,
     output seq,
     output slot,
+    output epoch,
     input  ready,
     input  rsp_valid,
     input  rsp_result
@@ -31,6 +34,7 @@ interface cpr_commit_if;
     input  stream,
     input  seq,
     input  slot,
+    input  epoch,
     output ready,
     output rsp_valid,
     output rsp_result
@@ -42,6 +46,7 @@ interface cpr_commit_if;
     input stream,
     input seq,
     input slot,
+    input epoch,
     input rsp_valid,
     input rsp_result
   );

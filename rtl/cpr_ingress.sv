@@ -63,6 +63,7 @@ module cpr_ingress
     logic        routed;
     stream_t     stream;
     port_t       port;
+    epoch_t      epoch;
     logic        keep;
     slot_t       slot;
   } packet_t;
@@ -162,6 +163,7 @@ module cpr_ingress
   stream_t                     commit_stream;
   seq_t                        commit_seq;
   slot_t                       commit_slot;
+  epoch_t                      commit_epoch;
   logic                        release_pending;
   slot_t                       release_slot_id;
 
@@ -333,6 +335,7 @@ module cpr_ingress
           lookup_answer && lookup.rsp_result == LOOKUP_ROUTED;
       ring[lookup_index].stream <= lookup.rsp_stream;
       ring[lookup_index].port   <= lookup.rsp_port;
+      ring[lookup_index].epoch  <= lookup.rsp_epoch;
     end
     if (slot_done) begin
       ring[slot_index].keep <= slot_granted;
@@ -487,6 +490,7 @@ module cpr_ingress
   assign commit.stream = commit_stream;
   assign commit.seq    = commit_seq;
   assign commit.slot   = commit_slot;
+  assign commit.epoch  = commit_epoch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -515,6 +519,7 @@ module cpr_ingress
       commit_stream <= ring[drain_index].stream;
       commit_seq    <= ring[drain_index].seq;
       commit_slot   <= ring[drain_index].slot;
+      commit_epoch  <= ring[drain_index].epoch;
     end
     if (commit_waiting && commit.rsp_valid) begin
       release_slot_id <= commit_slot;

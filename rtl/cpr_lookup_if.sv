@@ -4,6 +4,7 @@
 
 // One lookup outstanding per ingress. A request is taken when req_valid and
 // req_ready are both high. Exactly one response follows, a few cycles later.
+// rsp_epoch is the epoch of the table copy that routed the header.
 interface cpr_lookup_if;
   import cpr_pkg::*;
 
@@ -17,6 +18,7 @@ interface cpr_lookup_if;
   lookup_result_e rsp_result;
   stream_t        rsp_stream;
   port_t          rsp_port;
+  epoch_t         rsp_epoch;
 
   modport ingress (
     output req_valid,
@@ -27,7 +29,8 @@ interface cpr_lookup_if;
     input  rsp_valid,
     input  rsp_result,
     input  rsp_stream,
-    input  rsp_port
+    input  rsp_port,
+    input  rsp_epoch
   );
 
   modport remap (
@@ -39,7 +42,8 @@ interface cpr_lookup_if;
     output rsp_valid,
     output rsp_result,
     output rsp_stream,
-    output rsp_port
+    output rsp_port,
+    output rsp_epoch
   );
 
   modport monitor (
@@ -51,6 +55,7 @@ interface cpr_lookup_if;
     input rsp_valid,
     input rsp_result,
     input rsp_stream,
-    input rsp_port
+    input rsp_port,
+    input rsp_epoch
   );
 endinterface

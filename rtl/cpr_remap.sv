@@ -56,6 +56,7 @@ module cpr_remap
   lookup_result_e                 rsp_result_q;
   stream_t                        rsp_stream_q;
   port_t                          rsp_port_q;
+  epoch_t                         rsp_epoch_q;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lookup
     assign req_valid[port]         = lookup[port].req_valid;
@@ -66,6 +67,7 @@ module cpr_remap
     assign lookup[port].rsp_result = rsp_result_q;
     assign lookup[port].rsp_stream = rsp_stream_q;
     assign lookup[port].rsp_port   = rsp_port_q;
+    assign lookup[port].rsp_epoch  = rsp_epoch_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -245,6 +247,7 @@ module cpr_remap
   seq_t         stage2_seq_q;
   logic         stage2_blank_q;
   logic         stage2_copy_q;
+  epoch_t       stage2_epoch_q;
   logic         stage1_shadow;
   table_entry_t entry;
   logic         entry_routed;
@@ -272,6 +275,7 @@ module cpr_remap
       stage2_seq_q   <= stage1_seq_q;
       stage2_blank_q <= stage1_blank_q;
       stage2_copy_q  <= role_q ^ stage1_shadow;
+      stage2_epoch_q <= epoch_q + epoch_t'(stage1_shadow);
     end
   end
 
@@ -324,6 +328,7 @@ module cpr_remap
     if (stage2_valid_q) begin
       rsp_stream_q <= entry_routed ? entry.stream : '0;
       rsp_port_q   <= entry_routed ? entry.port : '0;
+      rsp_epoch_q  <= stage2_epoch_q;
       if (!entry_routed) begin
         rsp_result_q <= LOOKUP_UNROUTED;
       end else if (seq_error) begin

@@ -44,6 +44,7 @@ module cpr_stream
   stream_t                commit_stream  [NUM_PORTS];
   seq_t                   commit_seq     [NUM_PORTS];
   slot_t                  commit_slot    [NUM_PORTS];
+  epoch_t                 commit_epoch   [NUM_PORTS];
   logic                   release_valid  [NUM_PORTS];
   stream_t                release_stream [NUM_PORTS];
   logic [NUM_STREAMS-1:0] active_attached;
@@ -56,6 +57,7 @@ module cpr_stream
     assign commit_stream[port]  = commit[port].stream;
     assign commit_seq[port]     = commit[port].seq;
     assign commit_slot[port]    = commit[port].slot;
+    assign commit_epoch[port]   = commit[port].epoch;
     assign release_valid[port]  = release_bus[port].req_valid;
     assign release_stream[port] = release_bus[port].req_stream;
   end
@@ -149,6 +151,8 @@ module cpr_stream
   stream_t event_stream;
   seq_t    event_seq;
   slot_t   event_slot;
+  epoch_t  event_epoch;
+  logic    event_stale;
   port_index_t grant_port;
   logic        grant_release;
 
@@ -182,8 +186,15 @@ module cpr_stream
     if (grant_found && !grant_release) begin
       event_seq  <= commit_seq[grant_port];
       event_slot <= commit_slot[grant_port];
+      event_epoch <= commit_epoch[grant_port];
     end
   end
+
+  // A commit whose lookup used another epoch than the one that now routes its
+  // sequence is late. Only a re-base can bring such a packet back into a
+  // window, when its lookup came before the commit that detached its stream.
+  assign event_stale = event_epoch
+                    != (route.epoch + epoch_t'(route.armed && !seq_before(event_seq, route.boundary)));
 
   // ---------------------------------------------------------------------------
   // Contexts, expiry and releasable heads
@@ -227,6 +238,7 @@ module cpr_stream
     .event_flush     (event_flush),
     .event_stream    (event_stream),
     .event_seq       (event_seq),
+    .event_stale     (event_stale),
     .armed           (route.armed),
     .boundary        (route.boundary),
     .arm_pulse       (route.arm_pulse),

@@ -16,6 +16,7 @@ module cpr_stream_context
   input  logic                   event_flush,
   input  stream_t                event_stream,
   input  seq_t                   event_seq,
+  input  logic                   event_stale,
 
   input  logic                   armed,
   input  seq_t                   boundary,
@@ -140,7 +141,7 @@ module cpr_stream_context
                                 event_flush_here, flush_point, gexp_valid, gexp_minus_lag);
 
   always_comb begin
-    if (commit_verdict.late) begin
+    if (commit_verdict.late || event_stale) begin
       commit_result = COMMIT_LATE;
     end else if (commit_verdict.duplicate) begin
       commit_result = COMMIT_DUPLICATE;

@@ -96,6 +96,7 @@ module tb_stream;
     int     stream;
     seq_t   seq;
     longint not_before;
+    bit     stale;
   } commit_item_t;
 
   stream_model  model;
@@ -174,6 +175,7 @@ module tb_stream;
         commit_bus[port].stream = 6'd2;
         commit_bus[port].seq    = 32'h41;
         commit_bus[port].slot   = '0;
+        commit_bus[port].epoch  = '0;
         commit_busy[port]       = 1'b0;
         taken                   = 1'b0;
       end else begin
@@ -195,6 +197,7 @@ module tb_stream;
           current.stream = item.stream;
           current.seq    = item.seq;
           current.slot   = free_slots.pop_front();
+          current.stale  = item.stale;
           if (auto_g) begin
             raise_g(item.seq);
           end
@@ -202,6 +205,9 @@ module tb_stream;
           commit_bus[port].stream = stream_t'(item.stream);
           commit_bus[port].seq    = item.seq;
           commit_bus[port].slot   = current.slot;
+          commit_bus[port].epoch  = route_epoch
+                                  + epoch_t'(route_armed && !seq_before(item.seq, route_boundary))
+                                  + epoch_t'(item.stale);
           commit_busy[port]       = 1'b1;
         end
       end
@@ -441,6 +447,17 @@ module tb_stream;
     item.stream     = stream;
     item.seq        = seq;
     item.not_before = not_before;
+    item.stale      = 1'b0;
+    commit_queue[port].push_back(item);
+  endfunction
+
+  // A commit whose lookup used an epoch other than the one now routing it
+  function automatic void queue_stale_commit(int port, int stream, seq_t seq);
+    commit_item_t item;
+    item.stream     = stream;
+    item.seq        = seq;
+    item.not_before = 0;
+    item.stale      = 1'b1;
     commit_queue[port].push_back(item);
   endfunction
 

@@ -33,6 +33,7 @@ package tb_stream_model_pkg;
     int             stream;
     seq_t           seq;
     slot_t          slot;
+    bit             stale;
     bit             done;
     commit_result_e result;
     bit             fill;
@@ -386,6 +387,10 @@ package tb_stream_model_pkg;
         without = with_expiry;
       end else if (state == EXPIRY_NO) begin
         with_expiry = without;
+      end
+      if (item.stale) begin
+        without     = COMMIT_LATE;
+        with_expiry = COMMIT_LATE;
       end
       if ((item.result != without) && (item.result != with_expiry)) begin
         fail($sformatf("cycle %0d commit stream %0d seq %0h: got %s, expected %s%s",

@@ -282,6 +282,36 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // A commit looked up under another epoch is late
+  // ---------------------------------------------------------------------------
+  task automatic test_stale_epoch();
+    int     result;
+    longint start;
+    start_test("stale_epoch", 8, 4);
+    shadow_record[4] = make_route(4, 1);
+    commit_routes(32'd700);
+    egress_enable[1] = 1'b0;
+    queue_stale_commit(0, 4, 32'd701);
+    start = cycle;
+    while (((commit_queue[0].size() > 0) || commit_busy[0] || (commit_wait[0].size() > 0))
+           && (cycle - start < 100)) begin
+      @(negedge clk);
+    end
+    expect_result(last_result(0), COMMIT_LATE, "701 looked up under another epoch");
+    commit_now(1, 4, 32'd701, result);
+    expect_result(result, COMMIT_HELD, "701 looked up under the routing epoch");
+    commit_now(2, 4, 32'd700, result);
+    expect_result(result, COMMIT_HELD, "700");
+    @(negedge clk);
+    egress_enable[1] = 1'b1;
+    wait_head(4, 32'd702, 200);
+    wait_idle(1000);
+    expect_stream(4, 2, 0);
+    expect_counts(1, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Overrun moves the force point, and the stream recovers
   // ---------------------------------------------------------------------------
   task automatic test_overrun();
@@ -1108,6 +1138,7 @@
     test_release_latency();
     test_fill_at_expiry();
     test_duplicate_late();
+    test_stale_epoch();
     test_overrun();
     test_wrap();
     test_fill_race();
