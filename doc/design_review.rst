@@ -9,7 +9,7 @@ The microarchitecture was reviewed twice before the RTL was written, by
 working concrete cases through it, and the findings are listed below with
 their fixes. Section numbers refer to the Campobasso-PR Interface
 Specification unless another document is named. The last column names the
-test planned to cover each finding. It does not state that the test has run.
+tests that cover each finding. Every test named there passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +27,8 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - G moves on every header that passes the header checks (section 6.2).
        The flush point of a detaching stream is at least B (section 9).
-     - make test, dv/tests/cases/commit_detach_all and
-       dv/tests/cases/detach_silent_flush
+     - make test: review_r1, rebase_lower and review_r6; stream unit
+       test flush_detached
    * - Boundary behind a packet already looked up
      - An unrouted header of a source that the shadow attaches arrived before
        the commit without moving G. B = G + 1 then covered its sequence, and
@@ -36,7 +36,7 @@ test planned to cover each finding. It does not state that the test has run.
      - medium
      - As above. No header at or past B has been looked up when a commit arms
        (section 10.3).
-     - make test, dv/tests/cases/commit_after_unrouted
+     - make test: review_r2
    * - G history too short for a 1 ms timeout
      - A 64-entry history at 13.5 us per slice lost a due value after 864 us,
        so a hole with T = 1 ms was filled 136 us early.
@@ -44,8 +44,9 @@ test planned to cover each finding. It does not state that the test has run.
      - G is recorded every microsecond tick in a 1,024-entry record and
        expiry compares against the entry of T ticks earlier (sections 7.1,
        7.2).
-     - make test, dv/tests/cases/timeout_1us and
-       dv/tests/cases/timeout_1000us, each at slow and fast slice rates
+     - make test: target3, review_r3 and tick; stream unit tests
+       expiry_t1_fast, expiry_t1_slow, expiry_t1000_fast and
+       expiry_t1000_slow
    * - Target 3 missed under load
      - Fills were decided when the output picked the stream, so a fill waited
        behind 33-beat packets, and several holes expiring together on one
@@ -53,8 +54,8 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - The fill is decided in the stream unit at expiry, independent of the
        output, and target 3 is measured at the decision (sections 7.3, 18).
-     - make test, dv/tests/cases/timeout_edges_loaded and
-       dv/tests/cases/holes_expire_together
+     - make test: target3, review_r4 and corner_fill_then_packet; stream
+       unit test four_holes
    * - Stream stays behind its window after a stall
      - Overrun drops became holes that waited for T, so with a long T every
        new arrival overran again and one lost packet cost 3 of every 16
@@ -62,8 +63,8 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - An overrun moves the force point F, and everything below F leaves at
        once (section 7.3).
-     - make test, dv/tests/cases/output_stall_50k and
-       dv/tests/cases/lost_packet_long_timeout
+     - make test: corner_stall, review_r5_stall and review_r5; stream unit
+       tests stall_recovery and lost_packet
    * - Station cannot be re-based
      - After an outage longer than J slices or a backward jump of the time
        base every header was a sequence error or late, G froze, and the late
@@ -71,15 +72,16 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - With no stream attached in the active copy, or G unset, a commit arms
        at B = N and sets G = N - 1 (section 10.3).
-     - make test, dv/tests/cases/rebase_after_outage and
-       dv/tests/cases/rebase_backward_jump
+     - make test: review_r6 and rebase_lower; remap unit test, re-base
+       when no stream is attached
    * - One board ahead makes the station late
      - A board stepping ahead by less than J moved G, other streams' holes
        became due early, and their packets then arrived late.
      - medium
      - J may not exceed L, and a write that breaks this is refused (sections
        6.2, 15.3). Gradual drift remains a limitation (section 19).
-     - make test, dv/tests/cases/board_step_ahead
+     - make test: review_r7; remap unit test, J above L and L below J
+       refused
    * - Disable frees a slot still being read
      - Disabling a stalled output freed the slot of the packet on the wire.
        It was granted again and overwritten, and the output either dropped
@@ -87,28 +89,30 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - A packet already presented keeps its slot and tvalid to its tlast
        handshake, and later releases are freed at once (section 12).
-     - make test, dv/tests/cases/disable_mid_packet
+     - make test: output_disable
    * - Header flags lost
      - A slot holds only the payload, so rebuilt headers lost every flag but
        the fill flag.
      - high
      - The user flags are kept per slot and return with the release
        (sections 4.3, 8.1).
-     - make test, dv/tests/cases/user_flags_random
+     - make test: every top-level test (random user flags) and
+       malformed_mix
    * - 1,000 commits do not fit target 1's run
      - Every commit copied all 1,024 entries back through the single-port
        table RAM.
      - medium
      - Only the entries written since the previous commit are copied back
        (section 10.5).
-     - make test, dv/tests/cases/target4_commits_flushes
+     - make test: target4; remap unit test, dirty entries copied back
+       after retire
    * - Target 2 without margin
      - The latency budget summed to exactly 32 cycles.
      - low
      - Commit in the cycle after the last beat and start the header when
        beat 0 follows, for a budget of 24 cycles (Campobasso-PR
        Microarchitecture, section 11).
-     - make test, dv/tests/cases/target2_latency at each payload size
+     - make test: target2, target2_256, target2_512 and target2_1024
    * - Disabled output stuck in mid-packet never drains
      - With tready held low in mid-packet and the output disabled, the output
        waited for the packet to end before taking releases, so its streams
@@ -116,13 +120,14 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - The output keeps picking and discarding releases at full rate while
        the started packet is stuck (section 12).
-     - make test, dv/tests/cases/disable_stuck_commit
+     - make test: output_disable
    * - Pause longer than J locks out traffic
      - After all inputs paused for more than J slices every header was a
        sequence error, so G never moved again.
      - high
      - Four consistent sequence-error headers resynchronize G (section 6.3).
-     - make test, dv/tests/cases/pause_longer_than_jump
+     - make test: pause_resync; remap unit test, G resync after a pause
+       longer than J
    * - Truncated packet overwrites a re-granted slot
      - A truncated packet freed its slot while some of its beats were still
        staged. The slot was granted again, and the staged beats overwrote the
@@ -130,15 +135,15 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - A slot returns to the free list only after its staged writes are
        complete (section 11).
-     - buffer unit test, case free_with_staged_writes, and make test,
-       dv/tests/cases/truncated_slot_reuse
+     - make test: truncated_slot; buffer unit test, directed truncation
+       case
    * - Re-base to a lower count expires every position
      - After a re-base to a count below the old G, G_exp kept the old value
        and every position of the new streams expired at once.
      - high
      - A re-base sets G_exp to N - 1 and keeps the record from being read
        until T ticks have passed (section 7.1).
-     - make test, dv/tests/cases/rebase_lower_count
+     - make test: rebase_lower; stream unit test rebase_lower
    * - Duplicate mapping leaves a wrong route record
      - Two shadow entries mapped to one stream. Clearing one of them left the
        route record of the cleared entry, and the next commit misrouted the
@@ -146,11 +151,52 @@ test planned to cover each finding. It does not state that the test has run.
      - high
      - A shadow write that maps a stream already mapped by another valid
        entry is refused (section 10.1).
-     - remap unit test, case duplicate_mapping_refused, and make test,
-       dv/tests/cases/table_duplicate_mapping
+     - make test: apb_rules; remap unit test, duplicate stream mapping
+       refused
    * - Expiry one tick late
      - Reading the record T + 1 ticks back decided a hole up to one tick
        after T, beyond the 128-cycle limit at the reset prescaler.
      - medium
      - The record is read T ticks back (sections 7.1, 7.2).
-     - make test, dv/tests/cases/timeout_edges
+     - make test: target3, review_r3 and tick; stream unit tests
+       expiry_t1_fast and expiry_t1000_fast
+
+2 Later findings
+================
+
+The cases below were found after the review, by the protocol models and by
+reasoning about the RTL, and are listed with their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 8 26 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Releasable mask of one cycle sends an unexpired fill
+     - The update pipeline model released position s, then saw the expiry
+       flag of s in the next cycle and released s + 1 as a fill before its
+       timeout.
+     - high
+     - A stream's releasable flag is held low for two cycles after a release
+       (Campobasso-PR Microarchitecture, section 8).
+     - make model; stream unit tests release_mask_stale_expiry,
+       release_mask_same_output and consecutive_holes_timeout
+   * - Packet looked up under an old table held after a re-base
+     - An input paused in mid-packet across a commit that detached its
+       stream and a re-base that attached it again at a lower count. The
+       packet then committed into the new window and would have been held,
+       or would have overrun and moved F far ahead.
+     - medium
+     - A commit carries the epoch of its lookup, and a packet whose epoch
+       differs from the one that routes its sequence is late (section 8.1).
+     - stream unit test stale_epoch
+   * - Tick prescaler of 1 stops expiry
+     - With TICK = 1 the single-port G record could not be written and read
+       in every tick, so G_exp never advanced and holes never expired.
+     - medium
+     - TICK below 2 is refused (section 15.3).
+     - make test: apb_rules; remap unit test, register range checks
