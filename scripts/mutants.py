@@ -36,9 +36,9 @@ UNIT_FILES = {
 
 # Test that must catch a fault of each unit
 UNIT_TEST = {
-    "ingress": "top_smoke",
+    "ingress": "top_malformed_mix",
     "buffer": "unit_buffer",
-    "egress": "top_smoke",
+    "egress": "top_target3",
     "stream": "unit_stream",
     "remap": "unit_remap_ctrl",
     "ctrl": "unit_remap_ctrl",
@@ -64,9 +64,10 @@ OPERATORS = [
     (r" >= ", " > "),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"\b(if|case|state|valid|ready|grant|enable|armed|busy|full|empty|"
-    r"last|done|running|error|refused|count|credit)\w*", re.IGNORECASE)
+DATA_WORDS = re.compile(
+    r"\b\w*(data|seq|slot|epoch|dest|flags|checksum|sum|source|group|word|beat|"
+    r"value|address|entry|record|route|index|point)\w*\s*(\[[^]]*\])?\s*(<=|=)",
+    re.IGNORECASE)
 
 HEADER = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
@@ -85,7 +86,7 @@ def skip_line(text):
     if re.match(r"(module|import|parameter|localparam|input|output|logic|"
                 r"typedef|`|assert|cover|property|end|begin|default)", stripped):
         return True
-    if "$" in stripped:
+    if "$" in stripped or "rst_n" in stripped:
         return True
     return False
 
@@ -113,7 +114,7 @@ def candidates():
                 text = text.rstrip("\n")
                 if skip_line(text) or mutate(text) is None:
                     continue
-                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                kind = "data" if DATA_WORDS.search(text.split("//")[0]) else "control"
                 pools[kind].append(f"{path}:{number}")
     return pools
 
