@@ -5,19 +5,19 @@
 module cpr_buffer
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64,
-  parameter int NUM_SLOTS   = 256
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64,
+    parameter int NUM_SLOTS   = 256
 ) (
-  input  logic    clk,
-  input  logic    rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */  // only the two caps are used here
-  input  config_t cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    clk,
+    input  logic    rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the two caps are used here
+    input  config_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  cpr_slot_if.buffer  slot [NUM_PORTS],
-  cpr_write_if.buffer write[NUM_PORTS],
-  cpr_read_if.buffer  read [NUM_PORTS]
+    cpr_slot_if.buffer  slot [NUM_PORTS],
+    cpr_write_if.buffer write[NUM_PORTS],
+    cpr_read_if.buffer  read [NUM_PORTS]
 );
 
   localparam int SLOT_INDEX_BITS = $clog2(NUM_SLOTS);
@@ -57,26 +57,26 @@ module cpr_buffer
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_write
     cpr_buffer_write_stage #(
-      .NUM_SLOTS(NUM_SLOTS),
-      .DEPTH    (STAGE_DEPTH)
+        .NUM_SLOTS(NUM_SLOTS),
+        .DEPTH    (STAGE_DEPTH)
     ) u_stage (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .own_bank     (phase + BANK_BITS'(port)),
-      .write_valid  (write[port].valid),
-      .write_ready  (write[port].ready),
-      .write_slot   (write[port].slot),
-      .write_beat   (write[port].beat),
-      .write_data   (write[port].data),
-      .write_last   (write[port].last),
-      .write_release(write[port].release_slot),
-      .bank_write   (write_bank_write[port]),
-      .bank         (write_bank[port]),
-      .bank_address (write_address[port]),
-      .bank_data    (write_data[port]),
-      .done_valid   (done_valid[port]),
-      .done_release (done_release[port]),
-      .done_slot    (done_slot[port])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .own_bank     (phase + BANK_BITS'(port)),
+        .write_valid  (write[port].valid),
+        .write_ready  (write[port].ready),
+        .write_slot   (write[port].slot),
+        .write_beat   (write[port].beat),
+        .write_data   (write[port].data),
+        .write_last   (write[port].last),
+        .write_release(write[port].release_slot),
+        .bank_write   (write_bank_write[port]),
+        .bank         (write_bank[port]),
+        .bank_address (write_address[port]),
+        .bank_data    (write_data[port]),
+        .done_valid   (done_valid[port]),
+        .done_release (done_release[port]),
+        .done_slot    (done_slot[port])
     );
   end
 
@@ -99,22 +99,22 @@ module cpr_buffer
     assign read[port].req_ready = read_req_ready[port];
 
     cpr_buffer_read_stage #(
-      .NUM_SLOTS(NUM_SLOTS),
-      .DEPTH    (STAGE_DEPTH)
+        .NUM_SLOTS(NUM_SLOTS),
+        .DEPTH    (STAGE_DEPTH)
     ) u_stage (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .own_bank    (phase + BANK_BITS'(port + READ_PORT_OFFSET)),
-      .req_valid   (read_req_valid[port]),
-      .req_ready   (read_req_ready[port]),
-      .req_slot    (read_req_slot[port]),
-      .req_beat    (read_req_beat[port]),
-      .bank_read   (read_bank_read[port]),
-      .bank        (read_bank[port]),
-      .bank_address(read_address[port]),
-      .bank_data   (bank_data),
-      .rsp_valid   (read[port].rsp_valid),
-      .rsp_data    (read[port].rsp_data)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .own_bank    (phase + BANK_BITS'(port + READ_PORT_OFFSET)),
+        .req_valid   (read_req_valid[port]),
+        .req_ready   (read_req_ready[port]),
+        .req_slot    (read_req_slot[port]),
+        .req_beat    (read_req_beat[port]),
+        .bank_read   (read_bank_read[port]),
+        .bank        (read_bank[port]),
+        .bank_address(read_address[port]),
+        .bank_data   (bank_data),
+        .rsp_valid   (read[port].rsp_valid),
+        .rsp_data    (read[port].rsp_data)
     );
   end
 
@@ -150,15 +150,15 @@ module cpr_buffer
     end
 
     cpr_ram_sp #(
-      .WIDTH(BEAT_BITS),
-      .DEPTH(BANK_DEPTH_USED)
+        .WIDTH(BEAT_BITS),
+        .DEPTH(BANK_DEPTH_USED)
     ) u_ram (
-      .clk       (clk),
-      .enable    (bank_enable),
-      .write     (bank_write),
-      .address   (bank_address),
-      .write_data(bank_write_data),
-      .read_data (bank_data[index])
+        .clk       (clk),
+        .enable    (bank_enable),
+        .write     (bank_write),
+        .address   (bank_address),
+        .write_data(bank_write_data),
+        .read_data (bank_data[index])
     );
   end
 
@@ -193,28 +193,28 @@ module cpr_buffer
   end
 
   cpr_buffer_freelist #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_STREAMS(NUM_STREAMS),
-    .NUM_SLOTS  (NUM_SLOTS)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .NUM_SLOTS  (NUM_SLOTS)
   ) u_freelist (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .stream_cap  (cfg.stream_cap),
-    .output_cap  (cfg.output_cap),
-    .req_valid   (request_valid),
-    .req_stream  (request_stream),
-    .req_port    (request_port),
-    .req_flags   (request_flags),
-    .grant       (grant),
-    .grant_slot  (grant_slot),
-    .done_valid  (done_valid),
-    .done_release(done_release),
-    .done_slot   (done_slot),
-    .free_valid  (free_valid),
-    .free_ready  (free_ready),
-    .free_slot   (free_slot),
-    .flags_slot  (flags_slot),
-    .flags       (flags)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .stream_cap  (cfg.stream_cap),
+      .output_cap  (cfg.output_cap),
+      .req_valid   (request_valid),
+      .req_stream  (request_stream),
+      .req_port    (request_port),
+      .req_flags   (request_flags),
+      .grant       (grant),
+      .grant_slot  (grant_slot),
+      .done_valid  (done_valid),
+      .done_release(done_release),
+      .done_slot   (done_slot),
+      .free_valid  (free_valid),
+      .free_ready  (free_ready),
+      .free_slot   (free_slot),
+      .flags_slot  (flags_slot),
+      .flags       (flags)
   );
 
 endmodule

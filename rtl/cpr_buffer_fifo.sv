@@ -3,17 +3,17 @@
 // =============================================================================
 
 module cpr_buffer_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 8
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 8
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             push,
-  input  logic [WIDTH-1:0] push_data,
-  input  logic             pop,
-  output logic [WIDTH-1:0] head,
-  output logic             empty,
-  output logic             full
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             push,
+    input  logic [WIDTH-1:0] push_data,
+    input  logic             pop,
+    output logic [WIDTH-1:0] head,
+    output logic             empty,
+    output logic             full
 );
 
   localparam int INDEX_BITS = $clog2(DEPTH);

@@ -5,32 +5,32 @@
 module cpr_buffer_freelist
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64,
-  parameter int NUM_SLOTS   = 256
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64,
+    parameter int NUM_SLOTS   = 256
 ) (
-  input logic               clk,
-  input logic               rst_n,
-  input logic [SLOT_BITS:0] stream_cap,
-  input logic [SLOT_BITS:0] output_cap,
+    input logic               clk,
+    input logic               rst_n,
+    input logic [SLOT_BITS:0] stream_cap,
+    input logic [SLOT_BITS:0] output_cap,
 
-  input  logic        req_valid [NUM_PORTS],
-  input  stream_t     req_stream[NUM_PORTS],
-  input  port_t       req_port  [NUM_PORTS],
-  input  user_flags_t req_flags [NUM_PORTS],
-  output logic        grant     [NUM_PORTS],
-  output slot_t       grant_slot[NUM_PORTS],
+    input  logic        req_valid [NUM_PORTS],
+    input  stream_t     req_stream[NUM_PORTS],
+    input  port_t       req_port  [NUM_PORTS],
+    input  user_flags_t req_flags [NUM_PORTS],
+    output logic        grant     [NUM_PORTS],
+    output slot_t       grant_slot[NUM_PORTS],
 
-  input logic                         done_valid  [NUM_PORTS],
-  input logic                         done_release[NUM_PORTS],
-  input logic [$clog2(NUM_SLOTS)-1:0] done_slot   [NUM_PORTS],
+    input logic                         done_valid  [NUM_PORTS],
+    input logic                         done_release[NUM_PORTS],
+    input logic [$clog2(NUM_SLOTS)-1:0] done_slot   [NUM_PORTS],
 
-  input  logic  free_valid[NUM_PORTS],
-  output logic  free_ready[NUM_PORTS],
-  input  slot_t free_slot [NUM_PORTS],
+    input  logic  free_valid[NUM_PORTS],
+    output logic  free_ready[NUM_PORTS],
+    input  slot_t free_slot [NUM_PORTS],
 
-  input  slot_t       flags_slot[NUM_PORTS],
-  output user_flags_t flags     [NUM_PORTS]
+    input  slot_t       flags_slot[NUM_PORTS],
+    output user_flags_t flags     [NUM_PORTS]
 );
 
   localparam int SLOT_INDEX_BITS = $clog2(NUM_SLOTS);
@@ -125,11 +125,11 @@ module cpr_buffer_freelist
   logic        candidate_load;
 
   cpr_buffer_pick #(
-    .WIDTH(NUM_SLOTS)
+      .WIDTH(NUM_SLOTS)
   ) u_pool_pick (
-    .request(pool),
-    .found  (pool_found),
-    .index  (pool_first)
+      .request(pool),
+      .found  (pool_found),
+      .index  (pool_first)
   );
 
   assign candidate_load = (!candidate_valid || grant_any) && pool_found;
@@ -185,11 +185,11 @@ module cpr_buffer_freelist
   assign returnable = freed & ~writing;
 
   cpr_buffer_pick #(
-    .WIDTH(NUM_SLOTS)
+      .WIDTH(NUM_SLOTS)
   ) u_return_pick (
-    .request(returnable),
-    .found  (return_found),
-    .index  (return_first)
+      .request(returnable),
+      .found  (return_found),
+      .index  (return_first)
   );
 
   always_ff @(posedge clk) begin

@@ -5,11 +5,11 @@
 // The search is split into groups of 16 so that the 256-slot build stays two
 // short priority chains deep.
 module cpr_buffer_pick #(
-  parameter int WIDTH = 256
+    parameter int WIDTH = 256
 ) (
-  input  logic [        WIDTH-1:0] request,
-  output logic                     found,
-  output logic [$clog2(WIDTH)-1:0] index
+    input  logic [        WIDTH-1:0] request,
+    output logic                     found,
+    output logic [$clog2(WIDTH)-1:0] index
 );
 
   localparam int INDEX_BITS = $clog2(WIDTH);

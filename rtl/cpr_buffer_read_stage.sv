@@ -5,27 +5,27 @@
 module cpr_buffer_read_stage
   import cpr_pkg::*;
 #(
-  parameter int NUM_SLOTS = 256,
-  parameter int DEPTH     = 8
+    parameter int NUM_SLOTS = 256,
+    parameter int DEPTH     = 8
 ) (
-  input logic  clk,
-  input logic  rst_n,
-  input bank_t own_bank,
+    input logic  clk,
+    input logic  rst_n,
+    input bank_t own_bank,
 
-  input  logic        req_valid,
-  output logic        req_ready,
-  /* verilator lint_off UNUSEDSIGNAL */  // upper bits are zero below 256 slots
-  input  slot_t       req_slot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  beat_index_t req_beat,
+    input  logic        req_valid,
+    output logic        req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // upper bits are zero below 256 slots
+    input  slot_t       req_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  beat_index_t req_beat,
 
-  output logic                            bank_read,
-  output bank_t                           bank,
-  output logic  [$clog2(4*NUM_SLOTS)-1:0] bank_address,
-  input  beat_t                           bank_data   [BANKS],
+    output logic                            bank_read,
+    output bank_t                           bank,
+    output logic  [$clog2(4*NUM_SLOTS)-1:0] bank_address,
+    input  beat_t                           bank_data   [BANKS],
 
-  output logic  rsp_valid,
-  output beat_t rsp_data
+    output logic  rsp_valid,
+    output beat_t rsp_data
 );
 
   localparam int SLOT_INDEX_BITS = $clog2(NUM_SLOTS);
@@ -64,17 +64,17 @@ module cpr_buffer_read_stage
   assign pop             = !empty && issue;
 
   cpr_buffer_fifo #(
-    .WIDTH($bits(entry_t)),
-    .DEPTH(DEPTH)
+      .WIDTH($bits(entry_t)),
+      .DEPTH(DEPTH)
   ) u_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (push),
-    .push_data(incoming),
-    .pop      (pop),
-    .head     (head),
-    .empty    (empty),
-    .full     (full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(incoming),
+      .pop      (pop),
+      .head     (head),
+      .empty    (empty),
+      .full     (full)
   );
 
   // ---------------------------------------------------------------------------

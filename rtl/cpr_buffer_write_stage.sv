@@ -5,31 +5,31 @@
 module cpr_buffer_write_stage
   import cpr_pkg::*;
 #(
-  parameter int NUM_SLOTS = 256,
-  parameter int DEPTH     = 8
+    parameter int NUM_SLOTS = 256,
+    parameter int DEPTH     = 8
 ) (
-  input logic  clk,
-  input logic  rst_n,
-  input bank_t own_bank,
+    input logic  clk,
+    input logic  rst_n,
+    input bank_t own_bank,
 
-  input  logic        write_valid,
-  output logic        write_ready,
-  /* verilator lint_off UNUSEDSIGNAL */  // upper bits are zero below 256 slots
-  input  slot_t       write_slot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  beat_index_t write_beat,
-  input  beat_t       write_data,
-  input  logic        write_last,
-  input  logic        write_release,
+    input  logic        write_valid,
+    output logic        write_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // upper bits are zero below 256 slots
+    input  slot_t       write_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  beat_index_t write_beat,
+    input  beat_t       write_data,
+    input  logic        write_last,
+    input  logic        write_release,
 
-  output logic                            bank_write,
-  output bank_t                           bank,
-  output logic  [$clog2(4*NUM_SLOTS)-1:0] bank_address,
-  output beat_t                           bank_data,
+    output logic                            bank_write,
+    output bank_t                           bank,
+    output logic  [$clog2(4*NUM_SLOTS)-1:0] bank_address,
+    output beat_t                           bank_data,
 
-  output logic                         done_valid,
-  output logic                         done_release,
-  output logic [$clog2(NUM_SLOTS)-1:0] done_slot
+    output logic                         done_valid,
+    output logic                         done_release,
+    output logic [$clog2(NUM_SLOTS)-1:0] done_slot
 );
 
   localparam int SLOT_INDEX_BITS = $clog2(NUM_SLOTS);
@@ -59,12 +59,12 @@ module cpr_buffer_write_stage
   logic   pop;
 
   assign incoming = '{
-      slot: slot_index_t'(write_slot),
-      beat: write_beat,
-      last: write_last,
-      release_slot: write_release,
-      data: write_data
-    };
+          slot: slot_index_t'(write_slot),
+          beat: write_beat,
+          last: write_last,
+          release_slot: write_release,
+          data: write_data
+      };
 
   assign write_ready = rst_n && !full;
   assign accept = write_valid && write_ready;
@@ -80,17 +80,17 @@ module cpr_buffer_write_stage
   assign pop = !empty && issue;
 
   cpr_buffer_fifo #(
-    .WIDTH($bits(entry_t)),
-    .DEPTH(DEPTH)
+      .WIDTH($bits(entry_t)),
+      .DEPTH(DEPTH)
   ) u_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (push),
-    .push_data(incoming),
-    .pop      (pop),
-    .head     (head),
-    .empty    (empty),
-    .full     (full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(incoming),
+      .pop      (pop),
+      .head     (head),
+      .empty    (empty),
+      .full     (full)
   );
 
   // ---------------------------------------------------------------------------

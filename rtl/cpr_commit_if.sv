@@ -18,36 +18,36 @@ interface cpr_commit_if;
   logic           rsp_valid;
   commit_result_e rsp_result;
 
-  modport ingress (
-    output valid,
-    output stream,
-    output seq,
-    output slot,
-    output epoch,
-    input  ready,
-    input  rsp_valid,
-    input  rsp_result
+  modport ingress(
+      output valid,
+      output stream,
+      output seq,
+      output slot,
+      output epoch,
+      input ready,
+      input rsp_valid,
+      input rsp_result
   );
 
-  modport stream_side (
-    input  valid,
-    input  stream,
-    input  seq,
-    input  slot,
-    input  epoch,
-    output ready,
-    output rsp_valid,
-    output rsp_result
+  modport stream_side(
+      input valid,
+      input stream,
+      input seq,
+      input slot,
+      input epoch,
+      output ready,
+      output rsp_valid,
+      output rsp_result
   );
 
-  modport monitor (
-    input valid,
-    input ready,
-    input stream,
-    input seq,
-    input slot,
-    input epoch,
-    input rsp_valid,
-    input rsp_result
+  modport monitor(
+      input valid,
+      input ready,
+      input stream,
+      input seq,
+      input slot,
+      input epoch,
+      input rsp_valid,
+      input rsp_result
   );
 endinterface

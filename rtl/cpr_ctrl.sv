@@ -5,29 +5,29 @@
 module cpr_ctrl
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  logic                                 psel,
-  input  logic                                 penable,
-  input  logic                                 pwrite,
-  input  logic             [APB_ADDR_BITS-1:0] paddr,
-  input  logic             [             31:0] pwdata,
-  input  logic             [              3:0] pstrb,
-  input  logic             [              2:0] pprot,
-  output logic                                 pready,
-  output logic             [             31:0] prdata,
-  output logic                                 pslverr,
-  output config_t                              cfg,
-         cpr_table_if.ctrl                     table_bus,
-         cpr_flush_if.ctrl                     flush,
-  input  ingress_events_t                      ingress_events[NUM_PORTS],
-  input  stream_events_t                       stream_events,
-  input  egress_events_t                       egress_events [NUM_PORTS],
-  input  remap_events_t                        remap_events,
-  output logic                                 irq
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 psel,
+    input  logic                                 penable,
+    input  logic                                 pwrite,
+    input  logic             [APB_ADDR_BITS-1:0] paddr,
+    input  logic             [             31:0] pwdata,
+    input  logic             [              3:0] pstrb,
+    input  logic             [              2:0] pprot,
+    output logic                                 pready,
+    output logic             [             31:0] prdata,
+    output logic                                 pslverr,
+    output config_t                              cfg,
+           cpr_table_if.ctrl                     table_bus,
+           cpr_flush_if.ctrl                     flush,
+    input  ingress_events_t                      ingress_events[NUM_PORTS],
+    input  stream_events_t                       stream_events,
+    input  egress_events_t                       egress_events [NUM_PORTS],
+    input  remap_events_t                        remap_events,
+    output logic                                 irq
 );
 
   localparam int STEP_BITS = $clog2(NUM_PORTS + 2);
@@ -433,15 +433,15 @@ module cpr_ctrl
   assign counter_clear = register_access && pwrite && is_counter;
 
   cpr_ctrl_counters #(
-    .STEP_BITS(STEP_BITS)
+      .STEP_BITS(STEP_BITS)
   ) u_counters (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .step       (step),
-    .clear_valid(counter_clear),
-    .clear_index(counter_index),
-    .clear_mask (write_mask),
-    .count      (count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (step),
+      .clear_valid(counter_clear),
+      .clear_index(counter_index),
+      .clear_mask (write_mask),
+      .count      (count)
   );
 
   // ---------------------------------------------------------------------------

@@ -5,15 +5,15 @@
 module cpr_ctrl_counters
   import cpr_pkg::*;
 #(
-  parameter int STEP_BITS = 3
+    parameter int STEP_BITS = 3
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic [STEP_BITS-1:0] step       [COUNTERS],
-  input  logic                 clear_valid,
-  input  logic [          3:0] clear_index,
-  input  logic [         31:0] clear_mask,
-  output logic [         31:0] count      [COUNTERS]
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [STEP_BITS-1:0] step       [COUNTERS],
+    input  logic                 clear_valid,
+    input  logic [          3:0] clear_index,
+    input  logic [         31:0] clear_mask,
+    output logic [         31:0] count      [COUNTERS]
 );
 
   // A clear and an increment in one cycle leave the increment

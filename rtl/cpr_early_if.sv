@@ -14,19 +14,19 @@ interface cpr_early_if;
   logic    late;
   logic    duplicate;
 
-  modport remap (
-    output query_valid,
-    output query_stream,
-    output query_seq,
-    input  late,
-    input  duplicate
+  modport remap(
+      output query_valid,
+      output query_stream,
+      output query_seq,
+      input late,
+      input duplicate
   );
 
-  modport stream (
-    input  query_valid,
-    input  query_stream,
-    input  query_seq,
-    output late,
-    output duplicate
+  modport stream(
+      input query_valid,
+      input query_stream,
+      input query_seq,
+      output late,
+      output duplicate
   );
 endinterface

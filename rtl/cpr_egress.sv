@@ -5,51 +5,51 @@
 module cpr_egress
   import cpr_pkg::*;
 #(
-  parameter int PORT_INDEX  = 0,
-  parameter int NUM_STREAMS = 64
+    parameter int PORT_INDEX  = 0,
+    parameter int NUM_STREAMS = 64
 ) (
-  input  logic           clk,
-  input  logic           rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */  // the output reads only its own configuration fields
-  input  config_t        cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic    clk,
+    input logic    rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // the output reads only its own configuration fields
+    input config_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic           m_axis_tvalid,
-  input  logic           m_axis_tready,
-  output beat_t          m_axis_tdata,
-  output keep_t          m_axis_tkeep,
-  output logic           m_axis_tlast,
+    output logic  m_axis_tvalid,
+    input  logic  m_axis_tready,
+    output beat_t m_axis_tdata,
+    output keep_t m_axis_tkeep,
+    output logic  m_axis_tlast,
 
-  cpr_release_if.egress  release_bus,
-  cpr_read_if.egress     read,
+    cpr_release_if.egress release_bus,
+    cpr_read_if.egress    read,
 
-  output egress_events_t events
+    output egress_events_t events
 );
 
-  localparam int FIFO_DEPTH   = 16;
-  localparam int INDEX_BITS   = $clog2(FIFO_DEPTH);
-  localparam int TAG_DEPTH    = 32;
-  localparam int TAG_BITS     = $clog2(TAG_DEPTH);
-  localparam int DESC_DEPTH   = 2;
-  localparam int DESC_BITS    = $clog2(DESC_DEPTH);
-  localparam int FREE_DEPTH   = 8;
-  localparam int FREE_BITS    = $clog2(FREE_DEPTH);
+  localparam int FIFO_DEPTH = 16;
+  localparam int INDEX_BITS = $clog2(FIFO_DEPTH);
+  localparam int TAG_DEPTH = 32;
+  localparam int TAG_BITS = $clog2(TAG_DEPTH);
+  localparam int DESC_DEPTH = 2;
+  localparam int DESC_BITS = $clog2(DESC_DEPTH);
+  localparam int FREE_DEPTH = 8;
+  localparam int FREE_BITS = $clog2(FREE_DEPTH);
   localparam int DISCARD_BITS = 5;
-  localparam int STALL_BITS   = 21;
-  localparam int FILL_BITS    = BEAT_INDEX_BITS + 1;
+  localparam int STALL_BITS = 21;
+  localparam int FILL_BITS = BEAT_INDEX_BITS + 1;
 
   // A free is reserved at a packet start, at a pick made while disabled and at
   // a dropped descriptor, and each checks room for all three. A packet takes
   // its reservation before its header can be presented, so a slow free port
   // never stalls the reads of a started packet.
-  localparam int FREE_MARGIN  = 3;
+  localparam int FREE_MARGIN = 3;
 
   typedef logic [INDEX_BITS-1:0] index_t;
-  typedef logic [INDEX_BITS:0]   fifo_count_t;
-  typedef logic [TAG_BITS:0]     tag_count_t;
-  typedef logic [DESC_BITS:0]    desc_count_t;
-  typedef logic [FREE_BITS:0]    free_count_t;
-  typedef logic [FILL_BITS-1:0]  fill_count_t;
+  typedef logic [INDEX_BITS:0] fifo_count_t;
+  typedef logic [TAG_BITS:0] tag_count_t;
+  typedef logic [DESC_BITS:0] desc_count_t;
+  typedef logic [FREE_BITS:0] free_count_t;
+  typedef logic [FILL_BITS-1:0] fill_count_t;
 
   typedef struct packed {
     logic   fill;
@@ -106,14 +106,14 @@ module cpr_egress
   // The fate of a request is fixed when it is picked: a pick at a disabled
   // output reserves a free and its response is discarded, whatever the enable
   // does before the response returns.
-  logic pick;
-  logic pick_enable;
-  logic request_valid;
-  logic request_discard;
-  logic waiting;
-  logic waiting_discard;
-  logic rsp_keep;
-  logic rsp_drop;
+  logic        pick;
+  logic        pick_enable;
+  logic        request_valid;
+  logic        request_discard;
+  logic        waiting;
+  logic        waiting_discard;
+  logic        rsp_keep;
+  logic        rsp_drop;
 
   assign rsp_keep    = release_bus.rsp_valid && !waiting_discard;
   assign rsp_drop    = release_bus.rsp_valid && waiting_discard;
@@ -121,16 +121,16 @@ module cpr_egress
                        && (enabled ? desc_room : free_room);
 
   cpr_egress_arbiter #(
-    .NUM_STREAMS (NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS)
   ) u_arbiter (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .releasable  (release_bus.releasable),
-    .pick_enable (pick_enable),
-    .pick        (pick),
-    .req_valid   (request_valid),
-    .req_stream  (release_bus.req_stream),
-    .req_ready   (release_bus.req_ready)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .releasable (release_bus.releasable),
+      .pick_enable(pick_enable),
+      .pick       (pick),
+      .req_valid  (request_valid),
+      .req_stream (release_bus.req_stream),
+      .req_ready  (release_bus.req_ready)
   );
 
   assign release_bus.req_valid = request_valid && rst_n;
@@ -158,14 +158,14 @@ module cpr_egress
   // ---------------------------------------------------------------------------
   // A response that finds the queue empty goes straight to the issuer or to
   // the drop, so the first read can be asked for in the response cycle.
-  descriptor_t          desc_array [DESC_DEPTH];
-  logic [DESC_BITS-1:0] desc_read;
-  logic [DESC_BITS-1:0] desc_write;
-  desc_count_t          desc_count;
-  descriptor_t          rsp_desc;
-  logic                 desc_take;
-  logic                 desc_push;
-  logic                 desc_pop;
+  descriptor_t                 desc_array [DESC_DEPTH];
+  logic        [DESC_BITS-1:0] desc_read;
+  logic        [DESC_BITS-1:0] desc_write;
+  desc_count_t                 desc_count;
+  descriptor_t                 rsp_desc;
+  logic                        desc_take;
+  logic                        desc_push;
+  logic                        desc_pop;
 
   always_comb begin
     rsp_desc.fill  = release_bus.rsp_fill;
@@ -203,8 +203,7 @@ module cpr_egress
 
   // A descriptor meeting a disabled output is freed at once. A real one waits
   // while a discarded response takes the second free write port.
-  assign desc_drop = !enabled && desc_valid
-                     && (desc_head.fill || (free_room && !rsp_drop));
+  assign desc_drop = !enabled && desc_valid && (desc_head.fill || (free_room && !rsp_drop));
 
   // ---------------------------------------------------------------------------
   // Read issue
@@ -213,39 +212,38 @@ module cpr_egress
   // reads carry the junk mark. They take no FIFO space, and the last one still
   // frees the slot when it returns. Junk reads may use only the tags beyond
   // FIFO_DEPTH, so a read with credit never waits for a tag.
-  logic        cur_junk;
-  slot_t       cur_slot;
-  beat_index_t cur_beat;
-  beat_index_t cur_last_beat;
-  logic        cur_is_last;
-  logic        credit_one;
-  logic        credit_two;
-  logic        junk_tag_room;
-  tag_count_t  tag_count;
-  logic        start_read_valid;
-  logic        busy_read_valid;
-  logic        read_valid;
-  logic        read_taken;
-  logic        alloc_beat;
-  logic [4:0]  headers_pending;
-  read_tag_t   tag_in;
+  logic              cur_junk;
+  slot_t             cur_slot;
+  beat_index_t       cur_beat;
+  beat_index_t       cur_last_beat;
+  logic              cur_is_last;
+  logic              credit_one;
+  logic              credit_two;
+  logic              junk_tag_room;
+  tag_count_t        tag_count;
+  logic              start_read_valid;
+  logic              busy_read_valid;
+  logic              read_valid;
+  logic              read_taken;
+  logic              alloc_beat;
+  logic        [4:0] headers_pending;
+  read_tag_t         tag_in;
 
-  assign credit_one    = fifo_count <= fifo_count_t'(FIFO_DEPTH - 1);
-  assign credit_two    = fifo_count <= fifo_count_t'(FIFO_DEPTH - 2);
+  assign credit_one = fifo_count <= fifo_count_t'(FIFO_DEPTH - 1);
+  assign credit_two = fifo_count <= fifo_count_t'(FIFO_DEPTH - 2);
   assign junk_tag_room = tag_count < tag_count_t'(TAG_DEPTH - FIFO_DEPTH);
-  assign cur_is_last   = cur_beat == cur_last_beat;
+  assign cur_is_last = cur_beat == cur_last_beat;
 
-  assign start            = enabled && desc_valid && !busy && credit_one
-                            && (desc_head.fill || free_room);
+  assign start = enabled && desc_valid && !busy && credit_one && (desc_head.fill || free_room);
   assign start_read_valid = start && !desc_head.fill && credit_two;
-  assign busy_read_valid  = busy && (cur_junk ? junk_tag_room : credit_one);
-  assign read_valid       = start_read_valid || busy_read_valid;
+  assign busy_read_valid = busy && (cur_junk ? junk_tag_room : credit_one);
+  assign read_valid = start_read_valid || busy_read_valid;
 
   assign read.req_valid = read_valid && rst_n;
-  assign read.req_slot  = busy ? cur_slot : desc_head.slot;
-  assign read.req_beat  = busy ? cur_beat : '0;
-  assign read_taken     = read.req_valid && read.req_ready;
-  assign alloc_beat     = read_taken && !(busy && cur_junk);
+  assign read.req_slot = busy ? cur_slot : desc_head.slot;
+  assign read.req_beat = busy ? cur_beat : '0;
+  assign read_taken = read.req_valid && read.req_ready;
+  assign alloc_beat = read_taken && !(busy && cur_junk);
 
   always_comb begin
     tag_in.slot  = read.req_slot;
@@ -295,34 +293,34 @@ module cpr_egress
   beat_t  header_write_data;
 
   cpr_egress_header #(
-    .INDEX_BITS (INDEX_BITS)
+      .INDEX_BITS(INDEX_BITS)
   ) u_header (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .start       (start),
-    .start_index (alloc_index),
-    .start_fill  (desc_head.fill),
-    .start_slot  (desc_head.slot),
-    .start_seq   (desc_head.seq),
-    .start_route (desc_head.route),
-    .start_epoch (desc_head.epoch),
-    .size_code   (cfg.size_code),
-    .version     (cfg.version),
-    .flags_slot  (read.flags_slot),
-    .flags       (read.flags),
-    .write_valid (header_write),
-    .write_index (header_write_index),
-    .write_data  (header_write_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .start_index(alloc_index),
+      .start_fill (desc_head.fill),
+      .start_slot (desc_head.slot),
+      .start_seq  (desc_head.seq),
+      .start_route(desc_head.route),
+      .start_epoch(desc_head.epoch),
+      .size_code  (cfg.size_code),
+      .version    (cfg.version),
+      .flags_slot (read.flags_slot),
+      .flags      (read.flags),
+      .write_valid(header_write),
+      .write_index(header_write_index),
+      .write_data (header_write_data)
   );
 
   // ---------------------------------------------------------------------------
   // Read tags
   // ---------------------------------------------------------------------------
-  read_tag_t           tag_array [TAG_DEPTH];
-  logic [TAG_BITS-1:0] tag_write;
-  logic [TAG_BITS-1:0] tag_read;
-  read_tag_t           tag_head;
-  logic                beat_write;
+  read_tag_t                tag_array  [TAG_DEPTH];
+  logic      [TAG_BITS-1:0] tag_write;
+  logic      [TAG_BITS-1:0] tag_read;
+  read_tag_t                tag_head;
+  logic                     beat_write;
 
   assign tag_head   = tag_array[tag_read];
   assign beat_write = read.rsp_valid && !tag_head.junk;
@@ -354,19 +352,19 @@ module cpr_egress
   // ---------------------------------------------------------------------------
   // free_held counts queued frees plus reservations whose free is still to
   // come, so the two pushes of one cycle always find room.
-  slot_t                free_array [FREE_DEPTH];
-  logic [FREE_BITS-1:0] free_write;
-  logic [FREE_BITS-1:0] free_read;
-  free_count_t          free_count;
-  free_count_t          free_held;
-  logic                 push_return;
-  logic                 push_other;
-  slot_t                push_other_slot;
-  logic                 free_taken;
-  logic                 reserve_start;
-  logic                 reserve_pick;
-  logic                 reserve_drop;
-  logic                 release_fill;
+  slot_t                       free_array      [FREE_DEPTH];
+  logic        [FREE_BITS-1:0] free_write;
+  logic        [FREE_BITS-1:0] free_read;
+  free_count_t                 free_count;
+  free_count_t                 free_held;
+  logic                        push_return;
+  logic                        push_other;
+  slot_t                       push_other_slot;
+  logic                        free_taken;
+  logic                        reserve_start;
+  logic                        reserve_pick;
+  logic                        reserve_drop;
+  logic                        release_fill;
 
   assign push_return     = read.rsp_valid && tag_head.last;
   assign reserve_drop    = desc_drop && !desc_head.fill;
@@ -386,7 +384,7 @@ module cpr_egress
       free_array[free_write] <= tag_head.slot;
     end
     if (push_other) begin
-      free_array[free_write + FREE_BITS'(push_return)] <= push_other_slot;
+      free_array[free_write+FREE_BITS'(push_return)] <= push_other_slot;
     end
   end
 
@@ -423,33 +421,33 @@ module cpr_egress
   logic       next_ready;
 
   cpr_egress_fifo #(
-    .DEPTH (FIFO_DEPTH)
+      .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .alloc_header      (start),
-    .alloc_header_fill (desc_head.fill),
-    .alloc_header_size (cfg.size_code),
-    .alloc_beat        (alloc_beat),
-    .alloc_beat_last   (tag_in.last),
-    .alloc_index       (alloc_index),
-    .count             (fifo_count),
-    .header_write      (header_write),
-    .header_index      (header_write_index),
-    .header_data       (header_write_data),
-    .beat_write        (beat_write),
-    .beat_index        (tag_head.index),
-    .beat_data         (read.rsp_data),
-    .mark_junk         (!enabled),
-    .pop               (fifo_pop),
-    .head_ready        (head_ready),
-    .head_header       (head_header),
-    .head_last         (head_last),
-    .head_fill         (head_fill),
-    .head_size         (head_size),
-    .head_junk         (head_junk),
-    .head_data         (head_data),
-    .next_ready        (next_ready)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_header     (start),
+      .alloc_header_fill(desc_head.fill),
+      .alloc_header_size(cfg.size_code),
+      .alloc_beat       (alloc_beat),
+      .alloc_beat_last  (tag_in.last),
+      .alloc_index      (alloc_index),
+      .count            (fifo_count),
+      .header_write     (header_write),
+      .header_index     (header_write_index),
+      .header_data      (header_write_data),
+      .beat_write       (beat_write),
+      .beat_index       (tag_head.index),
+      .beat_data        (read.rsp_data),
+      .mark_junk        (!enabled),
+      .pop              (fifo_pop),
+      .head_ready       (head_ready),
+      .head_header      (head_header),
+      .head_last        (head_last),
+      .head_fill        (head_fill),
+      .head_size        (head_size),
+      .head_junk        (head_junk),
+      .head_data        (head_data),
+      .next_ready       (next_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -563,12 +561,12 @@ module cpr_egress
   // one per cycle from a small backlog.
   logic [DISCARD_BITS-1:0] discard_backlog;
   logic [DISCARD_BITS-1:0] discard_total;
-  logic [STALL_BITS-1:0]   stall_run;
+  logic [  STALL_BITS-1:0] stall_run;
   logic                    stalling;
 
   assign discard_total = discard_backlog + DISCARD_BITS'(rsp_drop) + DISCARD_BITS'(desc_drop)
                          + DISCARD_BITS'(header_drop);
-  assign stalling      = m_axis_tvalid && !m_axis_tready;
+  assign stalling = m_axis_tvalid && !m_axis_tready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -5,18 +5,18 @@
 module cpr_egress_arbiter
   import cpr_pkg::*;
 #(
-  parameter int NUM_STREAMS = 64
+    parameter int NUM_STREAMS = 64
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [NUM_STREAMS-1:0] releasable,
-  input  logic                   pick_enable,
-  output logic                   pick,
+    input  logic [NUM_STREAMS-1:0] releasable,
+    input  logic                   pick_enable,
+    output logic                   pick,
 
-  output logic                   req_valid,
-  output stream_t                req_stream,
-  input  logic                   req_ready
+    output logic    req_valid,
+    output stream_t req_stream,
+    input  logic    req_ready
 );
 
   typedef logic [NUM_STREAMS-1:0] vector_t;

@@ -5,29 +5,29 @@
 module cpr_egress_header
   import cpr_pkg::*;
 #(
-  parameter int INDEX_BITS = 4
+    parameter int INDEX_BITS = 4
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                  start,
-  input  logic [INDEX_BITS-1:0] start_index,
-  input  logic                  start_fill,
-  input  slot_t                 start_slot,
-  input  seq_t                  start_seq,
-  /* verilator lint_off UNUSEDSIGNAL */  // attached and port are not part of the header
-  input  route_t                start_route,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  epoch_t                start_epoch,
-  input  size_code_e            size_code,
-  input  logic [7:0]            version,
+    input logic                        start,
+    input logic       [INDEX_BITS-1:0] start_index,
+    input logic                        start_fill,
+    input slot_t                       start_slot,
+    input seq_t                        start_seq,
+    /* verilator lint_off UNUSEDSIGNAL */  // attached and port are not part of the header
+    input route_t                      start_route,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input epoch_t                      start_epoch,
+    input size_code_e                  size_code,
+    input logic       [           7:0] version,
 
-  output slot_t                 flags_slot,
-  input  user_flags_t           flags,
+    output slot_t       flags_slot,
+    input  user_flags_t flags,
 
-  output logic                  write_valid,
-  output logic [INDEX_BITS-1:0] write_index,
-  output beat_t                 write_data
+    output logic                   write_valid,
+    output logic  [INDEX_BITS-1:0] write_index,
+    output beat_t                  write_data
 );
 
   localparam int SUM_BITS = 20;
@@ -37,17 +37,17 @@ module cpr_egress_header
   // ---------------------------------------------------------------------------
   // Stage 1: capture
   // ---------------------------------------------------------------------------
-  logic       capture_valid;
-  index_t     capture_index;
-  logic       capture_fill;
-  slot_t      capture_slot;
-  seq_t       capture_seq;
-  source_t    capture_source;
-  group_t     capture_group;
-  node_t      capture_dest;
-  epoch_t     capture_epoch;
-  size_code_e capture_size;
-  logic [7:0] capture_version;
+  logic             capture_valid;
+  index_t           capture_index;
+  logic             capture_fill;
+  slot_t            capture_slot;
+  seq_t             capture_seq;
+  source_t          capture_source;
+  group_t           capture_group;
+  node_t            capture_dest;
+  epoch_t           capture_epoch;
+  size_code_e       capture_size;
+  logic       [7:0] capture_version;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,9 +77,9 @@ module cpr_egress_header
   // ---------------------------------------------------------------------------
   // The flags lookup is driven from the captured slot, so the buffer's flag
   // multiplexer does not sit on the path from the release response.
-  header_t              fields;
-  beat_t                fields_beat;
-  logic [SUM_BITS-1:0]  fields_sum;
+  header_t                fields;
+  beat_t                  fields_beat;
+  logic    [SUM_BITS-1:0] fields_sum;
 
   assign flags_slot = capture_slot;
 
@@ -101,10 +101,10 @@ module cpr_egress_header
     end
   end
 
-  logic                sum_valid;
-  index_t              sum_index;
-  header_t             sum_fields;
-  logic [SUM_BITS-1:0] sum_total;
+  logic                   sum_valid;
+  index_t                 sum_index;
+  header_t                sum_fields;
+  logic    [SUM_BITS-1:0] sum_total;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,9 +125,9 @@ module cpr_egress_header
   // ---------------------------------------------------------------------------
   // Stage 3: fold and pack
   // ---------------------------------------------------------------------------
-  logic [16:0] fold_once;
-  logic [15:0] fold_twice;
-  header_t     final_fields;
+  logic    [16:0] fold_once;
+  logic    [15:0] fold_twice;
+  header_t        final_fields;
 
   always_comb begin
     fold_once             = {1'b0, sum_total[15:0]} + 17'(sum_total[SUM_BITS-1:16]);

@@ -13,19 +13,13 @@ interface cpr_flush_if;
   logic    cmd_error;
   logic    running;
 
-  modport ctrl (
-    output cmd_valid,
-    output cmd_stream,
-    input  cmd_ack,
-    input  cmd_error,
-    input  running
-  );
+  modport ctrl(output cmd_valid, output cmd_stream, input cmd_ack, input cmd_error, input running);
 
-  modport stream_side (
-    input  cmd_valid,
-    input  cmd_stream,
-    output cmd_ack,
-    output cmd_error,
-    output running
+  modport stream_side(
+      input cmd_valid,
+      input cmd_stream,
+      output cmd_ack,
+      output cmd_error,
+      output running
   );
 endinterface

@@ -5,51 +5,51 @@
 module cpr_ingress
   import cpr_pkg::*;
 #(
-  parameter int PORT_INDEX  = 0,
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64
+    parameter int PORT_INDEX  = 0,
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64
 ) (
-  input  logic            clk,
-  input  logic            rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */  // only size, version and admission bound are used here
-  input  config_t         cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic    clk,
+    input logic    rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only size, version and admission bound are used here
+    input config_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic            s_axis_tvalid,
-  output logic            s_axis_tready,
-  input  beat_t           s_axis_tdata,
-  input  keep_t           s_axis_tkeep,
-  input  logic            s_axis_tlast,
+    input  logic  s_axis_tvalid,
+    output logic  s_axis_tready,
+    input  beat_t s_axis_tdata,
+    input  keep_t s_axis_tkeep,
+    input  logic  s_axis_tlast,
 
-  cpr_lookup_if.ingress   lookup,
-  cpr_slot_if.ingress     slot,
-  cpr_write_if.ingress    write,
-  cpr_commit_if.ingress   commit,
+    cpr_lookup_if.ingress lookup,
+    cpr_slot_if.ingress   slot,
+    cpr_write_if.ingress  write,
+    cpr_commit_if.ingress commit,
 
-  output ingress_events_t events
+    output ingress_events_t events
 );
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int FIFO_DEPTH       = 16;
-  localparam int RING_DEPTH       = 4;
-  localparam int RING_BITS        = $clog2(RING_DEPTH);
-  localparam int AGE_BITS         = 17;
-  localparam int PARTIALS         = 4;
-  localparam int PARTIAL_WORDS    = HDR_WORDS / PARTIALS;
-  localparam int PARTIAL_BITS     = 16 + $clog2(PARTIAL_WORDS);
-  localparam int TOTAL_BITS       = 16 + $clog2(HDR_WORDS);
-  localparam int BACKLOG_BITS     = 4;
+  localparam int FIFO_DEPTH = 16;
+  localparam int RING_DEPTH = 4;
+  localparam int RING_BITS = $clog2(RING_DEPTH);
+  localparam int AGE_BITS = 17;
+  localparam int PARTIALS = 4;
+  localparam int PARTIAL_WORDS = HDR_WORDS / PARTIALS;
+  localparam int PARTIAL_BITS = 16 + $clog2(PARTIAL_WORDS);
+  localparam int TOTAL_BITS = 16 + $clog2(HDR_WORDS);
+  localparam int BACKLOG_BITS = 4;
 
   if (NUM_PORTS < 1 || NUM_PORTS > PORTS_MAX || PORT_INDEX >= NUM_PORTS ||
       NUM_STREAMS < 1 || NUM_STREAMS > STREAMS_MAX) begin : g_bad_size
     $error("cpr_ingress: unsupported size");
   end
 
-  typedef logic [RING_BITS:0]    ring_pointer_t;
-  typedef logic [RING_BITS-1:0]  ring_index_t;
-  typedef logic [AGE_BITS-1:0]   age_t;
+  typedef logic [RING_BITS:0] ring_pointer_t;
+  typedef logic [RING_BITS-1:0] ring_index_t;
+  typedef logic [AGE_BITS-1:0] age_t;
 
   // Packet record, filled in step by step as the packet moves on
   typedef struct packed {
@@ -84,94 +84,94 @@ module cpr_ingress
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  frame_state_e                frame_state;
-  beat_index_t                 payload_index;
-  beat_index_t                 payload_final_index;
-  logic                        packet_bad;
+  frame_state_e                       frame_state;
+  beat_index_t                        payload_index;
+  beat_index_t                        payload_final_index;
+  logic                               packet_bad;
 
-  logic                        beat_taken;
-  logic                        header_taken;
-  logic                        payload_taken;
-  logic                        keep_bad;
-  logic                        payload_final;
-  logic                        payload_end;
-  logic                        payload_end_bad;
-  logic                        input_ready;
+  logic                               beat_taken;
+  logic                               header_taken;
+  logic                               payload_taken;
+  logic                               keep_bad;
+  logic                               payload_final;
+  logic                               payload_end;
+  logic                               payload_end_bad;
+  logic                               input_ready;
 
-  age_t                        cycle_count;
+  age_t                               cycle_count;
 
-  packet_t                     ring [RING_DEPTH];
-  ring_pointer_t               alloc_pointer;
-  ring_index_t                 alloc_index;
-  ring_pointer_t               fill_pointer;
-  ring_pointer_t               lookup_pointer;
-  ring_pointer_t               slot_pointer;
-  ring_pointer_t               drain_pointer;
-  logic                        ring_full;
+  packet_t                            ring                [RING_DEPTH];
+  ring_pointer_t                      alloc_pointer;
+  ring_index_t                        alloc_index;
+  ring_pointer_t                      fill_pointer;
+  ring_pointer_t                      lookup_pointer;
+  ring_pointer_t                      slot_pointer;
+  ring_pointer_t                      drain_pointer;
+  logic                               ring_full;
 
-  logic                        check_valid;
-  ring_index_t                 check_entry;
-  logic [PARTIAL_BITS-1:0]     check_partial [PARTIALS];
-  logic                        check_fields_ok;
-  source_t                     check_source;
-  group_t                      check_group;
-  seq_t                        check_seq;
-  user_flags_t                 check_user_flags;
-  logic [TOTAL_BITS-1:0]       check_total;
-  logic [15:0]                 check_sum;
+  logic                               check_valid;
+  ring_index_t                        check_entry;
+  logic            [PARTIAL_BITS-1:0] check_partial       [  PARTIALS];
+  logic                               check_fields_ok;
+  source_t                            check_source;
+  group_t                             check_group;
+  seq_t                               check_seq;
+  user_flags_t                        check_user_flags;
+  logic            [  TOTAL_BITS-1:0] check_total;
+  logic            [            15:0] check_sum;
 
-  ring_index_t                 lookup_index;
-  logic                        lookup_pending;
-  logic                        lookup_waiting;
-  logic                        lookup_skip;
-  logic                        lookup_answer;
-  logic                        lookup_done;
+  ring_index_t                        lookup_index;
+  logic                               lookup_pending;
+  logic                               lookup_waiting;
+  logic                               lookup_skip;
+  logic                               lookup_answer;
+  logic                               lookup_done;
 
-  ring_index_t                 slot_index;
-  logic                        slot_pending;
-  ring_pointer_t               slot_pointer_next;
-  age_t                        record_age [RING_DEPTH];
-  logic [RING_DEPTH-1:0]       record_expired;
-  logic                        admission_expired;
-  logic                        slot_granted;
-  logic                        slot_done;
+  ring_index_t                        slot_index;
+  logic                               slot_pending;
+  ring_pointer_t                      slot_pointer_next;
+  age_t                               record_age          [RING_DEPTH];
+  logic            [  RING_DEPTH-1:0] record_expired;
+  logic                               admission_expired;
+  logic                               slot_granted;
+  logic                               slot_done;
 
-  ring_index_t                 drain_index;
-  logic                        drain_pending;
-  logic                        drain_advance;
-  beat_index_t                 drain_beat;
+  ring_index_t                        drain_index;
+  logic                               drain_pending;
+  logic                               drain_advance;
+  beat_index_t                        drain_beat;
 
-  logic                        fifo_push;
-  logic                        fifo_pop;
-  logic                        fifo_valid;
-  beat_t                       fifo_data;
-  logic                        fifo_end;
-  logic                        fifo_bad;
-  logic                        fifo_full;
+  logic                               fifo_push;
+  logic                               fifo_pop;
+  logic                               fifo_valid;
+  beat_t                              fifo_data;
+  logic                               fifo_end;
+  logic                               fifo_bad;
+  logic                               fifo_full;
 
-  logic                        write_valid;
-  logic                        write_release;
-  logic                        write_last;
-  slot_t                       write_slot;
-  logic                        write_taken;
-  logic                        write_stalled;
+  logic                               write_valid;
+  logic                               write_release;
+  logic                               write_last;
+  slot_t                              write_slot;
+  logic                               write_taken;
+  logic                               write_stalled;
 
-  logic                        commit_start;
-  logic                        commit_valid;
-  logic                        commit_waiting;
-  logic                        commit_busy;
-  stream_t                     commit_stream;
-  seq_t                        commit_seq;
-  slot_t                       commit_slot;
-  epoch_t                      commit_epoch;
-  logic                        release_pending;
-  slot_t                       release_slot_id;
+  logic                               commit_start;
+  logic                               commit_valid;
+  logic                               commit_waiting;
+  logic                               commit_busy;
+  stream_t                            commit_stream;
+  seq_t                               commit_seq;
+  slot_t                              commit_slot;
+  epoch_t                             commit_epoch;
+  logic                               release_pending;
+  slot_t                              release_slot_id;
 
-  logic                        header_malformed;
-  logic                        framing_malformed;
-  logic [BACKLOG_BITS-1:0]     malformed_backlog;
-  logic [BACKLOG_BITS-1:0]     malformed_total;
-  ingress_events_t             events_q;
+  logic                               header_malformed;
+  logic                               framing_malformed;
+  logic            [BACKLOG_BITS-1:0] malformed_backlog;
+  logic            [BACKLOG_BITS-1:0] malformed_total;
+  ingress_events_t                    events_q;
 
   // ---------------------------------------------------------------------------
   // Input framing
@@ -230,20 +230,20 @@ module cpr_ingress
   assign fifo_push = payload_taken;
 
   cpr_ingress_fifo #(
-    .DEPTH (FIFO_DEPTH)
+      .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push       (fifo_push),
-    .push_data  (s_axis_tdata),
-    .push_end   (payload_end),
-    .push_bad   (payload_end_bad),
-    .pop        (fifo_pop),
-    .head_valid (fifo_valid),
-    .head_data  (fifo_data),
-    .head_end   (fifo_end),
-    .head_bad   (fifo_bad),
-    .full       (fifo_full)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (fifo_push),
+      .push_data (s_axis_tdata),
+      .push_end  (payload_end),
+      .push_bad  (payload_end_bad),
+      .pop       (fifo_pop),
+      .head_valid(fifo_valid),
+      .head_data (fifo_data),
+      .head_end  (fifo_end),
+      .head_bad  (fifo_bad),
+      .full      (fifo_full)
   );
 
   // ---------------------------------------------------------------------------
@@ -268,29 +268,34 @@ module cpr_ingress
             PARTIAL_BITS'(header_word(s_axis_tdata, PARTIAL_WORDS * part + 2)) +
             PARTIAL_BITS'(header_word(s_axis_tdata, PARTIAL_WORDS * part + 3));
       end
-      check_entry      <= alloc_index;
-      check_fields_ok  <= beat_byte(s_axis_tdata, HDR_VERSION_BYTE) == cfg.version &&
-                          beat_byte(s_axis_tdata, HDR_SIZE_BYTE)[1:0] == cfg.size_code;
-      check_source     <= beat_byte(s_axis_tdata, HDR_SOURCE_BYTE)[SOURCE_BITS-1:0];
-      check_group      <= beat_byte(s_axis_tdata, HDR_GROUP_BYTE)[GROUP_BITS-1:0];
-      check_seq        <= {beat_byte(s_axis_tdata, HDR_SEQ_BYTE),
-                           beat_byte(s_axis_tdata, HDR_SEQ_BYTE + 1),
-                           beat_byte(s_axis_tdata, HDR_SEQ_BYTE + 2),
-                           beat_byte(s_axis_tdata, HDR_SEQ_BYTE + 3)};
-      check_user_flags <= beat_byte(s_axis_tdata, HDR_FLAGS_BYTE)[7:1];
+      check_entry <= alloc_index;
+      check_fields_ok <= beat_byte(
+          s_axis_tdata, HDR_VERSION_BYTE
+      ) == cfg.version && beat_byte(
+          s_axis_tdata, HDR_SIZE_BYTE
+      ) [1:0] == cfg.size_code;
+      check_source <= beat_byte(s_axis_tdata, HDR_SOURCE_BYTE) [SOURCE_BITS-1:0];
+      check_group <= beat_byte(s_axis_tdata, HDR_GROUP_BYTE) [GROUP_BITS-1:0];
+      check_seq <= {
+        beat_byte(s_axis_tdata, HDR_SEQ_BYTE),
+        beat_byte(s_axis_tdata, HDR_SEQ_BYTE + 1),
+        beat_byte(s_axis_tdata, HDR_SEQ_BYTE + 2),
+        beat_byte(s_axis_tdata, HDR_SEQ_BYTE + 3)
+      };
+      check_user_flags <= beat_byte(s_axis_tdata, HDR_FLAGS_BYTE) [7:1];
     end
   end
 
   // Second adder stage feeds the packet record directly
   assign check_total = TOTAL_BITS'(check_partial[0]) + TOTAL_BITS'(check_partial[1]) +
       TOTAL_BITS'(check_partial[2]) + TOTAL_BITS'(check_partial[3]);
-  assign check_sum   = ones_fold(check_total);
+  assign check_sum = ones_fold(check_total);
 
   // ---------------------------------------------------------------------------
   // Packet records
   // ---------------------------------------------------------------------------
   assign alloc_index = alloc_pointer[RING_BITS-1:0];
-  assign ring_full   = alloc_pointer == {~drain_pointer[RING_BITS], drain_pointer[RING_BITS-1:0]};
+  assign ring_full = alloc_pointer == {~drain_pointer[RING_BITS], drain_pointer[RING_BITS-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,8 +336,7 @@ module cpr_ingress
       ring[check_entry].user_flags <= check_user_flags;
     end
     if (lookup_done) begin
-      ring[lookup_index].routed <=
-          lookup_answer && lookup.rsp_result == LOOKUP_ROUTED;
+      ring[lookup_index].routed <= lookup_answer && lookup.rsp_result == LOOKUP_ROUTED;
       ring[lookup_index].stream <= lookup.rsp_stream;
       ring[lookup_index].port   <= lookup.rsp_port;
       ring[lookup_index].epoch  <= lookup.rsp_epoch;
@@ -346,16 +350,16 @@ module cpr_ingress
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  assign lookup_index   = lookup_pointer[RING_BITS-1:0];
+  assign lookup_index = lookup_pointer[RING_BITS-1:0];
   assign lookup_pending = lookup_pointer != fill_pointer;
-  assign lookup_skip    = lookup_pending && !ring[lookup_index].header_ok;
-  assign lookup_answer  = lookup_waiting && lookup.rsp_valid;
-  assign lookup_done    = lookup_skip || lookup_answer;
+  assign lookup_skip = lookup_pending && !ring[lookup_index].header_ok;
+  assign lookup_answer = lookup_waiting && lookup.rsp_valid;
+  assign lookup_done = lookup_skip || lookup_answer;
 
   assign lookup.req_valid  = rst_n && lookup_pending && ring[lookup_index].header_ok && !lookup_waiting;
   assign lookup.req_source = ring[lookup_index].source;
-  assign lookup.req_group  = ring[lookup_index].group;
-  assign lookup.req_seq    = ring[lookup_index].seq;
+  assign lookup.req_group = ring[lookup_index].group;
+  assign lookup.req_seq = ring[lookup_index].seq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -373,17 +377,17 @@ module cpr_ingress
   // Every record is aged each cycle from its stamp, so the age is right from
   // the cycle a record is first used. The ages do not depend on the grant, so
   // the path through the buffer's arbiter ends at the slot pointer.
-  assign slot_index        = slot_pointer[RING_BITS-1:0];
-  assign slot_pending      = slot_pointer != lookup_pointer;
+  assign slot_index = slot_pointer[RING_BITS-1:0];
+  assign slot_pending = slot_pointer != lookup_pointer;
   assign admission_expired = record_expired[slot_index];
-  assign slot_granted      = slot.req_valid && slot.grant;
+  assign slot_granted = slot.req_valid && slot.grant;
   assign slot_done         = slot_pending && (!ring[slot_index].routed || slot_granted || admission_expired);
   assign slot_pointer_next = slot_pointer + ring_pointer_t'(slot_done);
 
-  assign slot.req_valid  = rst_n && slot_pending && ring[slot_index].routed && !admission_expired;
+  assign slot.req_valid = rst_n && slot_pending && ring[slot_index].routed && !admission_expired;
   assign slot.req_stream = ring[slot_index].stream;
-  assign slot.req_port   = ring[slot_index].port;
-  assign slot.req_flags  = ring[slot_index].user_flags;
+  assign slot.req_port = ring[slot_index].port;
+  assign slot.req_flags = ring[slot_index].user_flags;
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < RING_DEPTH; entry++) begin

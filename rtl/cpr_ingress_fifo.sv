@@ -5,23 +5,23 @@
 module cpr_ingress_fifo
   import cpr_pkg::*;
 #(
-  parameter int DEPTH = 16
+    parameter int DEPTH = 16
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                     push,
-  input  beat_t                    push_data,
-  input  logic                     push_end,
-  input  logic                     push_bad,
+    input logic  push,
+    input beat_t push_data,
+    input logic  push_end,
+    input logic  push_bad,
 
-  input  logic                     pop,
-  output logic                     head_valid,
-  output beat_t                    head_data,
-  output logic                     head_end,
-  output logic                     head_bad,
+    input  logic  pop,
+    output logic  head_valid,
+    output beat_t head_data,
+    output logic  head_end,
+    output logic  head_bad,
 
-  output logic                     full
+    output logic full
 );
 
   localparam int INDEX_BITS = $clog2(DEPTH);
@@ -31,15 +31,15 @@ module cpr_ingress_fifo
   end
 
   typedef logic [INDEX_BITS-1:0] index_t;
-  typedef logic [INDEX_BITS:0]   count_t;
+  typedef logic [INDEX_BITS:0] count_t;
 
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
   // Data and flags sit in separate arrays so that the data array stays at
   // 4,096 bits, the largest store that is kept in flip-flops.
-  beat_t        data_array [DEPTH];
-  logic [1:0]   flag_array [DEPTH];
+  beat_t        data_array  [DEPTH];
+  logic   [1:0] flag_array  [DEPTH];
   index_t       write_index;
   index_t       read_index;
   count_t       count;

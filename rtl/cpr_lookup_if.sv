@@ -20,42 +20,42 @@ interface cpr_lookup_if;
   port_t          rsp_port;
   epoch_t         rsp_epoch;
 
-  modport ingress (
-    output req_valid,
-    output req_source,
-    output req_group,
-    output req_seq,
-    input  req_ready,
-    input  rsp_valid,
-    input  rsp_result,
-    input  rsp_stream,
-    input  rsp_port,
-    input  rsp_epoch
+  modport ingress(
+      output req_valid,
+      output req_source,
+      output req_group,
+      output req_seq,
+      input req_ready,
+      input rsp_valid,
+      input rsp_result,
+      input rsp_stream,
+      input rsp_port,
+      input rsp_epoch
   );
 
-  modport remap (
-    input  req_valid,
-    input  req_source,
-    input  req_group,
-    input  req_seq,
-    output req_ready,
-    output rsp_valid,
-    output rsp_result,
-    output rsp_stream,
-    output rsp_port,
-    output rsp_epoch
+  modport remap(
+      input req_valid,
+      input req_source,
+      input req_group,
+      input req_seq,
+      output req_ready,
+      output rsp_valid,
+      output rsp_result,
+      output rsp_stream,
+      output rsp_port,
+      output rsp_epoch
   );
 
-  modport monitor (
-    input req_valid,
-    input req_ready,
-    input req_source,
-    input req_group,
-    input req_seq,
-    input rsp_valid,
-    input rsp_result,
-    input rsp_stream,
-    input rsp_port,
-    input rsp_epoch
+  modport monitor(
+      input req_valid,
+      input req_ready,
+      input req_source,
+      input req_group,
+      input req_seq,
+      input rsp_valid,
+      input rsp_result,
+      input rsp_stream,
+      input rsp_port,
+      input rsp_epoch
   );
 endinterface

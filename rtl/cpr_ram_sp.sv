@@ -6,15 +6,15 @@
 // With CPR_SRAM_MACROS defined, arrays over 4,096 bits are built from IHP
 // SG13G2 macros of 1,024 words. Contents start undefined in both builds.
 module cpr_ram_sp #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 1024
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 1024
 ) (
-  input  logic                     clk,
-  input  logic                     enable,
-  input  logic                     write,
-  input  logic [$clog2(DEPTH)-1:0] address,
-  input  logic [        WIDTH-1:0] write_data,
-  output logic [        WIDTH-1:0] read_data
+    input  logic                     clk,
+    input  logic                     enable,
+    input  logic                     write,
+    input  logic [$clog2(DEPTH)-1:0] address,
+    input  logic [        WIDTH-1:0] write_data,
+    output logic [        WIDTH-1:0] read_data
 );
 
   localparam int ADDRESS_BITS = $clog2(DEPTH);
@@ -81,83 +81,83 @@ module cpr_ram_sp #(
         // A_DLY must be tied high, as the macro datasheet requires
         if (MACRO_WIDTH == 64) begin : g_1024x64
           RM_IHPSG13_1P_1024x64_c2_bm_bist u_sram (
-            .A_CLK      (clk),
-            .A_MEN      (row_enable),
-            .A_WEN      (row_enable && write),
-            .A_REN      (row_enable && !write),
-            .A_ADDR     (macro_address),
-            .A_DIN      (macro_write_data),
-            .A_DLY      (1'b1),
-            .A_DOUT     (macro_read_data),
-            .A_BM       ({MACRO_WIDTH{1'b1}}),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
+              .A_CLK      (clk),
+              .A_MEN      (row_enable),
+              .A_WEN      (row_enable && write),
+              .A_REN      (row_enable && !write),
+              .A_ADDR     (macro_address),
+              .A_DIN      (macro_write_data),
+              .A_DLY      (1'b1),
+              .A_DOUT     (macro_read_data),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
           );
         end else if (MACRO_WIDTH == 32) begin : g_1024x32
           RM_IHPSG13_1P_1024x32_c2_bm_bist u_sram (
-            .A_CLK      (clk),
-            .A_MEN      (row_enable),
-            .A_WEN      (row_enable && write),
-            .A_REN      (row_enable && !write),
-            .A_ADDR     (macro_address),
-            .A_DIN      (macro_write_data),
-            .A_DLY      (1'b1),
-            .A_DOUT     (macro_read_data),
-            .A_BM       ({MACRO_WIDTH{1'b1}}),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
+              .A_CLK      (clk),
+              .A_MEN      (row_enable),
+              .A_WEN      (row_enable && write),
+              .A_REN      (row_enable && !write),
+              .A_ADDR     (macro_address),
+              .A_DIN      (macro_write_data),
+              .A_DLY      (1'b1),
+              .A_DOUT     (macro_read_data),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
           );
         end else if (MACRO_WIDTH == 16) begin : g_1024x16
           RM_IHPSG13_1P_1024x16_c2_bm_bist u_sram (
-            .A_CLK      (clk),
-            .A_MEN      (row_enable),
-            .A_WEN      (row_enable && write),
-            .A_REN      (row_enable && !write),
-            .A_ADDR     (macro_address),
-            .A_DIN      (macro_write_data),
-            .A_DLY      (1'b1),
-            .A_DOUT     (macro_read_data),
-            .A_BM       ({MACRO_WIDTH{1'b1}}),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
+              .A_CLK      (clk),
+              .A_MEN      (row_enable),
+              .A_WEN      (row_enable && write),
+              .A_REN      (row_enable && !write),
+              .A_ADDR     (macro_address),
+              .A_DIN      (macro_write_data),
+              .A_DLY      (1'b1),
+              .A_DOUT     (macro_read_data),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
           );
         end else begin : g_1024x8
           RM_IHPSG13_1P_1024x8_c2_bm_bist u_sram (
-            .A_CLK      (clk),
-            .A_MEN      (row_enable),
-            .A_WEN      (row_enable && write),
-            .A_REN      (row_enable && !write),
-            .A_ADDR     (macro_address),
-            .A_DIN      (macro_write_data),
-            .A_DLY      (1'b1),
-            .A_DOUT     (macro_read_data),
-            .A_BM       ({MACRO_WIDTH{1'b1}}),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
+              .A_CLK      (clk),
+              .A_MEN      (row_enable),
+              .A_WEN      (row_enable && write),
+              .A_REN      (row_enable && !write),
+              .A_ADDR     (macro_address),
+              .A_DIN      (macro_write_data),
+              .A_DLY      (1'b1),
+              .A_DOUT     (macro_read_data),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
           );
         end
       end

@@ -24,45 +24,45 @@ interface cpr_read_if;
   logic        free_ready;
   slot_t       free_slot;
 
-  modport egress (
-    output req_valid,
-    output req_slot,
-    output req_beat,
-    input  req_ready,
-    input  rsp_valid,
-    input  rsp_data,
-    output flags_slot,
-    input  flags,
-    output free_valid,
-    output free_slot,
-    input  free_ready
+  modport egress(
+      output req_valid,
+      output req_slot,
+      output req_beat,
+      input req_ready,
+      input rsp_valid,
+      input rsp_data,
+      output flags_slot,
+      input flags,
+      output free_valid,
+      output free_slot,
+      input free_ready
   );
 
-  modport buffer (
-    input  req_valid,
-    input  req_slot,
-    input  req_beat,
-    output req_ready,
-    output rsp_valid,
-    output rsp_data,
-    input  flags_slot,
-    output flags,
-    input  free_valid,
-    input  free_slot,
-    output free_ready
+  modport buffer(
+      input req_valid,
+      input req_slot,
+      input req_beat,
+      output req_ready,
+      output rsp_valid,
+      output rsp_data,
+      input flags_slot,
+      output flags,
+      input free_valid,
+      input free_slot,
+      output free_ready
   );
 
-  modport monitor (
-    input req_valid,
-    input req_ready,
-    input req_slot,
-    input req_beat,
-    input rsp_valid,
-    input rsp_data,
-    input flags_slot,
-    input flags,
-    input free_valid,
-    input free_ready,
-    input free_slot
+  modport monitor(
+      input req_valid,
+      input req_ready,
+      input req_slot,
+      input req_beat,
+      input rsp_valid,
+      input rsp_data,
+      input flags_slot,
+      input flags,
+      input free_valid,
+      input free_ready,
+      input free_slot
   );
 endinterface

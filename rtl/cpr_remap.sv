@@ -5,17 +5,17 @@
 module cpr_remap
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  config_t            cfg,
-         cpr_lookup_if.remap lookup   [NUM_PORTS],
-         cpr_early_if.remap  early,
-         cpr_route_if.remap  route,
-         cpr_table_if.remap  table_bus,
-  output remap_events_t      events
+    input  logic               clk,
+    input  logic               rst_n,
+    input  config_t            cfg,
+           cpr_lookup_if.remap lookup   [NUM_PORTS],
+           cpr_early_if.remap  early,
+           cpr_route_if.remap  route,
+           cpr_table_if.remap  table_bus,
+    output remap_events_t      events
 );
 
   localparam int PORT_INDEX_BITS = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -192,15 +192,15 @@ module cpr_remap
     end
 
     cpr_ram_sp #(
-      .WIDTH(32),
-      .DEPTH(TABLE_ENTRIES)
+        .WIDTH(32),
+        .DEPTH(TABLE_ENTRIES)
     ) u_table (
-      .clk       (clk),
-      .enable    (ram_enable[copy]),
-      .write     (ram_write[copy]),
-      .address   (ram_address[copy]),
-      .write_data(ram_write_data[copy]),
-      .read_data (ram_read_data[copy])
+        .clk       (clk),
+        .enable    (ram_enable[copy]),
+        .write     (ram_write[copy]),
+        .address   (ram_address[copy]),
+        .write_data(ram_write_data[copy]),
+        .read_data (ram_read_data[copy])
     );
 
     // Output register, loaded only after a read of this copy
@@ -294,16 +294,16 @@ module cpr_remap
   logic seq_error;
 
   cpr_remap_station u_station (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .jump_limit  (cfg.jump_limit),
-    .header_valid(stage2_valid_q),
-    .header_seq  (stage2_seq_q),
-    .rebase      (arm && rebase),
-    .rebase_seq  (commit_boundary_q - 1'b1),
-    .g_valid     (g_valid),
-    .g           (g),
-    .seq_error   (seq_error)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .jump_limit  (cfg.jump_limit),
+      .header_valid(stage2_valid_q),
+      .header_seq  (stage2_seq_q),
+      .rebase      (arm && rebase),
+      .rebase_seq  (commit_boundary_q - 1'b1),
+      .g_valid     (g_valid),
+      .g           (g),
+      .seq_error   (seq_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -456,14 +456,14 @@ module cpr_remap
                    && !access_read_issue;
 
   cpr_remap_dirty u_dirty (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .set_valid (write_accept),
-    .set_index (access_index_q),
-    .take_valid(copy_issue),
-    .pick_valid(copy_pick_valid),
-    .pick_index(copy_pick_index),
-    .any_dirty (any_dirty)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set_valid (write_accept),
+      .set_index (access_index_q),
+      .take_valid(copy_issue),
+      .pick_valid(copy_pick_valid),
+      .pick_index(copy_pick_index),
+      .any_dirty (any_dirty)
   );
 
   always_ff @(posedge clk) begin

@@ -5,14 +5,14 @@
 module cpr_remap_dirty
   import cpr_pkg::*;
 (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  logic         set_valid,
-  input  table_index_t set_index,
-  input  logic         take_valid,
-  output logic         pick_valid,
-  output table_index_t pick_index,
-  output logic         any_dirty
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         set_valid,
+    input  table_index_t set_index,
+    input  logic         take_valid,
+    output logic         pick_valid,
+    output table_index_t pick_index,
+    output logic         any_dirty
 );
 
   localparam int GROUP_SIZE = 32;

@@ -5,16 +5,16 @@
 module cpr_remap_station
   import cpr_pkg::*;
 (
-  input  logic       clk,
-  input  logic       rst_n,
-  input  logic [4:0] jump_limit,
-  input  logic       header_valid,
-  input  seq_t       header_seq,
-  input  logic       rebase,
-  input  seq_t       rebase_seq,
-  output logic       g_valid,
-  output seq_t       g,
-  output logic       seq_error
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic [4:0] jump_limit,
+    input  logic       header_valid,
+    input  seq_t       header_seq,
+    input  logic       rebase,
+    input  seq_t       rebase_seq,
+    output logic       g_valid,
+    output seq_t       g,
+    output logic       seq_error
 );
 
   localparam int RESYNC_BITS = $clog2(RESYNC_HEADERS + 1);

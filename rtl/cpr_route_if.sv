@@ -5,7 +5,7 @@
 // Shadow records are stable from arm_pulse until retire_pulse, since table
 // writes are refused while a commit is in progress.
 interface cpr_route_if #(
-  parameter int NUM_STREAMS = cpr_pkg::STREAMS_MAX
+    parameter int NUM_STREAMS = cpr_pkg::STREAMS_MAX
 );
   import cpr_pkg::*;
 
@@ -23,31 +23,31 @@ interface cpr_route_if #(
 
   logic   retire_ready;
 
-  modport remap (
-    output active_route,
-    output shadow_route,
-    output armed,
-    output boundary,
-    output epoch,
-    output arm_pulse,
-    output retire_pulse,
-    output g_valid,
-    output g,
-    output rebase_pulse,
-    input  retire_ready
+  modport remap(
+      output active_route,
+      output shadow_route,
+      output armed,
+      output boundary,
+      output epoch,
+      output arm_pulse,
+      output retire_pulse,
+      output g_valid,
+      output g,
+      output rebase_pulse,
+      input retire_ready
   );
 
-  modport stream (
-    input  active_route,
-    input  shadow_route,
-    input  armed,
-    input  boundary,
-    input  epoch,
-    input  arm_pulse,
-    input  retire_pulse,
-    input  g_valid,
-    input  g,
-    input  rebase_pulse,
-    output retire_ready
+  modport stream(
+      input active_route,
+      input shadow_route,
+      input armed,
+      input boundary,
+      input epoch,
+      input arm_pulse,
+      input retire_pulse,
+      input g_valid,
+      input g,
+      input rebase_pulse,
+      output retire_ready
   );
 endinterface

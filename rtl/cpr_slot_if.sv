@@ -15,30 +15,30 @@ interface cpr_slot_if;
   logic        grant;
   slot_t       grant_slot;
 
-  modport ingress (
-    output req_valid,
-    output req_stream,
-    output req_port,
-    output req_flags,
-    input  grant,
-    input  grant_slot
+  modport ingress(
+      output req_valid,
+      output req_stream,
+      output req_port,
+      output req_flags,
+      input grant,
+      input grant_slot
   );
 
-  modport buffer (
-    input  req_valid,
-    input  req_stream,
-    input  req_port,
-    input  req_flags,
-    output grant,
-    output grant_slot
+  modport buffer(
+      input req_valid,
+      input req_stream,
+      input req_port,
+      input req_flags,
+      output grant,
+      output grant_slot
   );
 
-  modport monitor (
-    input req_valid,
-    input req_stream,
-    input req_port,
-    input req_flags,
-    input grant,
-    input grant_slot
+  modport monitor(
+      input req_valid,
+      input req_stream,
+      input req_port,
+      input req_flags,
+      input grant,
+      input grant_slot
   );
 endinterface

@@ -5,52 +5,52 @@
 module cpr_stream
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64,
-  parameter int WINDOW      = 16
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64,
+    parameter int WINDOW      = 16
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */  // only the tick, timeout and lag fields are used
-  input  config_t              cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic    clk,
+    input logic    rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the tick, timeout and lag fields are used
+    input config_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  cpr_route_if.stream          route,
-  cpr_early_if.stream          early,
-  cpr_commit_if.stream_side    commit      [NUM_PORTS],
-  cpr_release_if.stream_side   release_bus [NUM_PORTS],
-  cpr_flush_if.stream_side     flush,
-  output stream_events_t       events
+           cpr_route_if.stream        route,
+           cpr_early_if.stream        early,
+           cpr_commit_if.stream_side  commit     [NUM_PORTS],
+           cpr_release_if.stream_side release_bus[NUM_PORTS],
+           cpr_flush_if.stream_side   flush,
+    output stream_events_t            events
 );
 
   localparam int STREAM_INDEX_BITS = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
-  localparam int WINDOW_BITS       = (WINDOW > 1) ? $clog2(WINDOW) : 1;
-  localparam int POINTER_DEPTH     = NUM_STREAMS * WINDOW;
-  localparam int POINTER_BITS      = 16;
-  localparam int REQUESTERS        = 2 * NUM_PORTS;
-  localparam int REQUESTER_BITS    = $clog2(REQUESTERS);
-  localparam int PORT_INDEX_BITS   = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int WINDOW_BITS = (WINDOW > 1) ? $clog2(WINDOW) : 1;
+  localparam int POINTER_DEPTH = NUM_STREAMS * WINDOW;
+  localparam int POINTER_BITS = 16;
+  localparam int REQUESTERS = 2 * NUM_PORTS;
+  localparam int REQUESTER_BITS = $clog2(REQUESTERS);
+  localparam int PORT_INDEX_BITS = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
-  typedef logic [STREAM_INDEX_BITS-1:0]             stream_index_t;
-  typedef logic [WINDOW_BITS-1:0]                   window_index_t;
+  typedef logic [STREAM_INDEX_BITS-1:0] stream_index_t;
+  typedef logic [WINDOW_BITS-1:0] window_index_t;
   typedef logic [STREAM_INDEX_BITS+WINDOW_BITS-1:0] pointer_address_t;
-  typedef logic [REQUESTER_BITS-1:0]                requester_t;
-  typedef logic [PORT_INDEX_BITS-1:0]               port_index_t;
+  typedef logic [REQUESTER_BITS-1:0] requester_t;
+  typedef logic [PORT_INDEX_BITS-1:0] port_index_t;
 
   // ---------------------------------------------------------------------------
   // Interface unpacking
   // ---------------------------------------------------------------------------
-  logic                   commit_valid   [NUM_PORTS];
-  stream_t                commit_stream  [NUM_PORTS];
-  seq_t                   commit_seq     [NUM_PORTS];
-  slot_t                  commit_slot    [NUM_PORTS];
-  epoch_t                 commit_epoch   [NUM_PORTS];
-  logic                   release_valid  [NUM_PORTS];
-  stream_t                release_stream [NUM_PORTS];
-  logic [NUM_STREAMS-1:0] active_attached;
-  logic [NUM_STREAMS-1:0] shadow_attached;
-  port_t                  active_port    [NUM_STREAMS];
-  port_t                  shadow_port    [NUM_STREAMS];
+  logic                      commit_valid    [  NUM_PORTS];
+  stream_t                   commit_stream   [  NUM_PORTS];
+  seq_t                      commit_seq      [  NUM_PORTS];
+  slot_t                     commit_slot     [  NUM_PORTS];
+  epoch_t                    commit_epoch    [  NUM_PORTS];
+  logic                      release_valid   [  NUM_PORTS];
+  stream_t                   release_stream  [  NUM_PORTS];
+  logic    [NUM_STREAMS-1:0] active_attached;
+  logic    [NUM_STREAMS-1:0] shadow_attached;
+  port_t                     active_port     [NUM_STREAMS];
+  port_t                     shadow_port     [NUM_STREAMS];
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_unpack_port
     assign commit_valid[port]   = commit[port].valid;
@@ -75,19 +75,19 @@ module cpr_stream
   // Commits take requesters 0 to NUM_PORTS-1 and releases the rest, served
   // round-robin. A pending flush takes the next event slot on its own, so it
   // is ordered after every request taken up to its command cycle.
-  logic                  flush_pending;
-  stream_t               flush_pending_stream;
-  logic [REQUESTERS-1:0] request;
-  logic [REQUESTERS-1:0] grant;
-  logic                  grant_found;
-  requester_t            grant_index;
-  requester_t            round_robin;
+  logic                        flush_pending;
+  stream_t                     flush_pending_stream;
+  logic       [REQUESTERS-1:0] request;
+  logic       [REQUESTERS-1:0] grant;
+  logic                        grant_found;
+  requester_t                  grant_index;
+  requester_t                  round_robin;
 
   always_comb begin
     request = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      request[port]             = commit_valid[port];
-      request[NUM_PORTS + port] = release_valid[port];
+      request[port]           = commit_valid[port];
+      request[NUM_PORTS+port] = release_valid[port];
     end
     if (!rst_n || flush_pending) begin
       request = '0;
@@ -144,15 +144,15 @@ module cpr_stream
   // ---------------------------------------------------------------------------
   // Event register
   // ---------------------------------------------------------------------------
-  logic    event_commit;
-  logic    event_release;
-  logic    event_flush;
-  port_t   event_port;
-  stream_t event_stream;
-  seq_t    event_seq;
-  slot_t   event_slot;
-  epoch_t  event_epoch;
-  logic    event_stale;
+  logic        event_commit;
+  logic        event_release;
+  logic        event_flush;
+  port_t       event_port;
+  stream_t     event_stream;
+  seq_t        event_seq;
+  slot_t       event_slot;
+  epoch_t      event_epoch;
+  logic        event_stale;
   port_index_t grant_port;
   logic        grant_release;
 
@@ -184,8 +184,8 @@ module cpr_stream
 
   always_ff @(posedge clk) begin
     if (grant_found && !grant_release) begin
-      event_seq  <= commit_seq[grant_port];
-      event_slot <= commit_slot[grant_port];
+      event_seq   <= commit_seq[grant_port];
+      event_slot  <= commit_slot[grant_port];
       event_epoch <= commit_epoch[grant_port];
     end
   end
@@ -193,96 +193,97 @@ module cpr_stream
   // A commit whose lookup used another epoch than the one that now routes its
   // sequence is late. Only a re-base can bring such a packet back into a
   // window, when its lookup came before the commit that detached its stream.
-  assign event_stale = event_epoch
-                    != (route.epoch + epoch_t'(route.armed && !seq_before(event_seq, route.boundary)));
+  assign event_stale = event_epoch != (route.epoch + epoch_t'(route.armed && !seq_before(
+      event_seq, route.boundary
+  )));
 
   // ---------------------------------------------------------------------------
   // Contexts, expiry and releasable heads
   // ---------------------------------------------------------------------------
-  commit_result_e         commit_result;
-  logic                   release_fill;
-  seq_t                   release_seq;
-  logic                   flush_refused;
-  logic                   flush_done;
-  seq_t                   next_expected [NUM_STREAMS];
+  commit_result_e                   commit_result;
+  logic                             release_fill;
+  seq_t                             release_seq;
+  logic                             flush_refused;
+  logic                             flush_done;
+  seq_t                             next_expected  [NUM_STREAMS];
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
-  logic [WINDOW-1:0]      held          [NUM_STREAMS];
-  stream_t                flush_stream;
-  seq_t                   flush_point;
-  seq_t                   gexp;
-  logic [NUM_STREAMS-1:0] past_boundary;
+  logic           [     WINDOW-1:0] held           [NUM_STREAMS];
+  stream_t                          flush_stream;
+  seq_t                             flush_point;
+  seq_t                             gexp;
+  logic           [NUM_STREAMS-1:0] past_boundary;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_STREAMS-1:0] head_held;
-  logic [NUM_STREAMS-1:0] below_force;
-  logic [NUM_STREAMS-1:0] head_flush;
-  logic                   flush_running;
-  logic [NUM_STREAMS-1:0] arm_reset;
-  logic                   gexp_valid;
-  seq_t                   gexp_minus_lag;
-  logic [NUM_STREAMS-1:0] expired;
-  logic [NUM_STREAMS-1:0] releasable    [NUM_PORTS];
-  logic [NUM_STREAMS-1:0] blocked;
-  logic [NUM_STREAMS-1:0] touched;
-  logic [NUM_STREAMS-1:0] touched_delay;
-  logic [NUM_STREAMS-1:0] accepted;
-  logic                   retire_ready;
+  logic           [NUM_STREAMS-1:0] head_held;
+  logic           [NUM_STREAMS-1:0] below_force;
+  logic           [NUM_STREAMS-1:0] head_flush;
+  logic                             flush_running;
+  logic           [NUM_STREAMS-1:0] arm_reset;
+  logic                             gexp_valid;
+  seq_t                             gexp_minus_lag;
+  logic           [NUM_STREAMS-1:0] expired;
+  logic           [NUM_STREAMS-1:0] releasable     [  NUM_PORTS];
+  logic           [NUM_STREAMS-1:0] blocked;
+  logic           [NUM_STREAMS-1:0] touched;
+  logic           [NUM_STREAMS-1:0] touched_delay;
+  logic           [NUM_STREAMS-1:0] accepted;
+  logic                             retire_ready;
 
   cpr_stream_context #(
-    .NUM_STREAMS (NUM_STREAMS),
-    .WINDOW      (WINDOW)
+      .NUM_STREAMS(NUM_STREAMS),
+      .WINDOW     (WINDOW)
   ) u_context (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .event_commit    (event_commit),
-    .event_release   (event_release),
-    .event_flush     (event_flush),
-    .event_stream    (event_stream),
-    .event_seq       (event_seq),
-    .event_stale     (event_stale),
-    .armed           (route.armed),
-    .boundary        (route.boundary),
-    .arm_pulse       (route.arm_pulse),
-    .active_attached (active_attached),
-    .shadow_attached (shadow_attached),
-    .gexp_valid      (gexp_valid),
-    .gexp_minus_lag  (gexp_minus_lag),
-    .query_valid     (early.query_valid && rst_n),
-    .query_stream    (early.query_stream),
-    .query_seq       (early.query_seq),
-    .query_late      (early.late),
-    .query_duplicate (early.duplicate),
-    .commit_result   (commit_result),
-    .release_fill    (release_fill),
-    .release_seq     (release_seq),
-    .flush_refused   (flush_refused),
-    .flush_done      (flush_done),
-    .next_expected   (next_expected),
-    .held            (held),
-    .head_held       (head_held),
-    .below_force     (below_force),
-    .head_flush      (head_flush),
-    .flush_running   (flush_running),
-    .flush_stream    (flush_stream),
-    .flush_point     (flush_point),
-    .arm_reset       (arm_reset)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .event_commit   (event_commit),
+      .event_release  (event_release),
+      .event_flush    (event_flush),
+      .event_stream   (event_stream),
+      .event_seq      (event_seq),
+      .event_stale    (event_stale),
+      .armed          (route.armed),
+      .boundary       (route.boundary),
+      .arm_pulse      (route.arm_pulse),
+      .active_attached(active_attached),
+      .shadow_attached(shadow_attached),
+      .gexp_valid     (gexp_valid),
+      .gexp_minus_lag (gexp_minus_lag),
+      .query_valid    (early.query_valid && rst_n),
+      .query_stream   (early.query_stream),
+      .query_seq      (early.query_seq),
+      .query_late     (early.late),
+      .query_duplicate(early.duplicate),
+      .commit_result  (commit_result),
+      .release_fill   (release_fill),
+      .release_seq    (release_seq),
+      .flush_refused  (flush_refused),
+      .flush_done     (flush_done),
+      .next_expected  (next_expected),
+      .held           (held),
+      .head_held      (head_held),
+      .below_force    (below_force),
+      .head_flush     (head_flush),
+      .flush_running  (flush_running),
+      .flush_stream   (flush_stream),
+      .flush_point    (flush_point),
+      .arm_reset      (arm_reset)
   );
 
   cpr_stream_expiry #(
-    .NUM_STREAMS (NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS)
   ) u_expiry (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .tick_prescaler (cfg.tick_prescaler),
-    .timeout        (cfg.timeout),
-    .due_lag        (cfg.due_lag),
-    .g_valid        (route.g_valid),
-    .g              (route.g),
-    .rebase_pulse   (route.rebase_pulse),
-    .next_expected  (next_expected),
-    .gexp_valid     (gexp_valid),
-    .gexp           (gexp),
-    .gexp_minus_lag (gexp_minus_lag),
-    .expired        (expired)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tick_prescaler(cfg.tick_prescaler),
+      .timeout       (cfg.timeout),
+      .due_lag       (cfg.due_lag),
+      .g_valid       (route.g_valid),
+      .g             (route.g),
+      .rebase_pulse  (route.rebase_pulse),
+      .next_expected (next_expected),
+      .gexp_valid    (gexp_valid),
+      .gexp          (gexp),
+      .gexp_minus_lag(gexp_minus_lag),
+      .expired       (expired)
   );
 
   // A released head stays masked from the cycle its request is taken until
@@ -309,26 +310,26 @@ module cpr_stream
   assign blocked = accepted | touched | touched_delay;
 
   cpr_stream_release #(
-    .NUM_PORTS   (NUM_PORTS),
-    .NUM_STREAMS (NUM_STREAMS)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_STREAMS(NUM_STREAMS)
   ) u_release (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .armed           (route.armed),
-    .boundary        (route.boundary),
-    .active_attached (active_attached),
-    .shadow_attached (shadow_attached),
-    .active_port     (active_port),
-    .shadow_port     (shadow_port),
-    .next_expected   (next_expected),
-    .head_held       (head_held),
-    .below_force     (below_force),
-    .head_flush      (head_flush),
-    .expired         (expired),
-    .blocked         (blocked),
-    .past_boundary   (past_boundary),
-    .releasable      (releasable),
-    .retire_ready    (retire_ready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .armed          (route.armed),
+      .boundary       (route.boundary),
+      .active_attached(active_attached),
+      .shadow_attached(shadow_attached),
+      .active_port    (active_port),
+      .shadow_port    (shadow_port),
+      .next_expected  (next_expected),
+      .head_held      (head_held),
+      .below_force    (below_force),
+      .head_flush     (head_flush),
+      .expired        (expired),
+      .blocked        (blocked),
+      .past_boundary  (past_boundary),
+      .releasable     (releasable),
+      .retire_ready   (retire_ready)
   );
 
   // The registered check still shows the old commit in the retire cycle
@@ -341,12 +342,12 @@ module cpr_stream
   // ---------------------------------------------------------------------------
   // Slot pointers
   // ---------------------------------------------------------------------------
-  logic                    pointer_write;
-  pointer_address_t        pointer_write_address;
-  logic                    pointer_read;
-  pointer_address_t        pointer_read_address;
+  logic                                pointer_write;
+  pointer_address_t                    pointer_write_address;
+  logic                                pointer_read;
+  pointer_address_t                    pointer_read_address;
   /* verilator lint_off UNUSEDSIGNAL */  // slot numbers use the low byte
-  logic [POINTER_BITS-1:0] pointer_data;
+  logic             [POINTER_BITS-1:0] pointer_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pointer_write         = event_commit && (commit_result == COMMIT_HELD);
@@ -355,16 +356,16 @@ module cpr_stream
   assign pointer_read_address  = {stream_index_t'(event_stream), window_index_t'(release_seq)};
 
   cpr_ram_1r1w #(
-    .WIDTH (POINTER_BITS),
-    .DEPTH (POINTER_DEPTH)
+      .WIDTH(POINTER_BITS),
+      .DEPTH(POINTER_DEPTH)
   ) u_pointers (
-    .clk           (clk),
-    .write_enable  (pointer_write),
-    .write_address (pointer_write_address),
-    .write_data    (POINTER_BITS'(event_slot)),
-    .read_enable   (pointer_read),
-    .read_address  (pointer_read_address),
-    .read_data     (pointer_data)
+      .clk          (clk),
+      .write_enable (pointer_write),
+      .write_address(pointer_write_address),
+      .write_data   (POINTER_BITS'(event_slot)),
+      .read_enable  (pointer_read),
+      .read_address (pointer_read_address),
+      .read_data    (pointer_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -399,9 +400,9 @@ module cpr_stream
 
   always_ff @(posedge clk) begin
     if (event_release) begin
-      stage_port  <= event_port;
-      stage_fill  <= release_fill;
-      stage_seq   <= release_seq;
+      stage_port <= event_port;
+      stage_fill <= release_fill;
+      stage_seq <= release_seq;
       stage_route <= release_shadow ? route.shadow_route[event_index]
                                     : route.active_route[event_index];
       stage_epoch <= route.epoch + epoch_t'(release_shadow);

@@ -5,57 +5,57 @@
 module cpr_stream_context
   import cpr_pkg::*;
 #(
-  parameter int NUM_STREAMS = 64,
-  parameter int WINDOW      = 16
+    parameter int NUM_STREAMS = 64,
+    parameter int WINDOW      = 16
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                   event_commit,
-  input  logic                   event_release,
-  input  logic                   event_flush,
-  input  stream_t                event_stream,
-  input  seq_t                   event_seq,
-  input  logic                   event_stale,
+    input logic    event_commit,
+    input logic    event_release,
+    input logic    event_flush,
+    input stream_t event_stream,
+    input seq_t    event_seq,
+    input logic    event_stale,
 
-  input  logic                   armed,
-  input  seq_t                   boundary,
-  input  logic                   arm_pulse,
-  input  logic [NUM_STREAMS-1:0] active_attached,
-  input  logic [NUM_STREAMS-1:0] shadow_attached,
+    input logic                   armed,
+    input seq_t                   boundary,
+    input logic                   arm_pulse,
+    input logic [NUM_STREAMS-1:0] active_attached,
+    input logic [NUM_STREAMS-1:0] shadow_attached,
 
-  input  logic                   gexp_valid,
-  input  seq_t                   gexp_minus_lag,
+    input logic gexp_valid,
+    input seq_t gexp_minus_lag,
 
-  input  logic                   query_valid,
-  input  stream_t                query_stream,
-  input  seq_t                   query_seq,
-  output logic                   query_late,
-  output logic                   query_duplicate,
+    input  logic    query_valid,
+    input  stream_t query_stream,
+    input  seq_t    query_seq,
+    output logic    query_late,
+    output logic    query_duplicate,
 
-  output commit_result_e         commit_result,
-  output logic                   release_fill,
-  output seq_t                   release_seq,
-  output logic                   flush_refused,
-  output logic                   flush_done,
+    output commit_result_e commit_result,
+    output logic           release_fill,
+    output seq_t           release_seq,
+    output logic           flush_refused,
+    output logic           flush_done,
 
-  output seq_t                   next_expected [NUM_STREAMS],
-  output logic [WINDOW-1:0]      held          [NUM_STREAMS],
-  output logic [NUM_STREAMS-1:0] head_held,
-  output logic [NUM_STREAMS-1:0] below_force,
-  output logic [NUM_STREAMS-1:0] head_flush,
-  output logic                   flush_running,
-  output stream_t                flush_stream,
-  output seq_t                   flush_point,
-  output logic [NUM_STREAMS-1:0] arm_reset
+    output seq_t                      next_expected[NUM_STREAMS],
+    output logic    [     WINDOW-1:0] held         [NUM_STREAMS],
+    output logic    [NUM_STREAMS-1:0] head_held,
+    output logic    [NUM_STREAMS-1:0] below_force,
+    output logic    [NUM_STREAMS-1:0] head_flush,
+    output logic                      flush_running,
+    output stream_t                   flush_stream,
+    output seq_t                      flush_point,
+    output logic    [NUM_STREAMS-1:0] arm_reset
 );
 
   localparam int STREAM_INDEX_BITS = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
-  localparam int WINDOW_BITS       = (WINDOW > 1) ? $clog2(WINDOW) : 1;
+  localparam int WINDOW_BITS = (WINDOW > 1) ? $clog2(WINDOW) : 1;
 
   typedef logic [STREAM_INDEX_BITS-1:0] stream_index_t;
-  typedef logic [WINDOW_BITS-1:0]       window_index_t;
-  typedef logic [WINDOW-1:0]            window_t;
+  typedef logic [WINDOW_BITS-1:0] window_index_t;
+  typedef logic [WINDOW-1:0] window_t;
 
   typedef struct packed {
     logic late;
@@ -66,7 +66,7 @@ module cpr_stream_context
   // ---------------------------------------------------------------------------
   // Context flops
   // ---------------------------------------------------------------------------
-  seq_t force_point [NUM_STREAMS];
+  seq_t force_point[NUM_STREAMS];
 
   /* verilator lint_off UNUSEDSIGNAL */  // the window index is the low bits of a sequence
   function automatic window_index_t window_index(input seq_t seq);
@@ -79,25 +79,23 @@ module cpr_stream_context
   endfunction
 
   // Window rules shared by the early check and the commit step
-  function automatic verdict_t judge(input seq_t seq, input seq_t expected, input window_t held_bits,
-                                     input seq_t force_seq, input logic flush_here,
-                                     input seq_t flush_seq, input logic expiry_valid,
-                                     input seq_t expiry_limit);
+  function automatic verdict_t judge(input seq_t seq, input seq_t expected,
+                                     input window_t held_bits, input seq_t force_seq,
+                                     input logic flush_here, input seq_t flush_seq,
+                                     input logic expiry_valid, input seq_t expiry_limit);
     logic signed [SEQ_BITS-1:0] distance;
     logic                       in_window;
     logic                       held_here;
     logic                       decided;
     verdict_t                   verdict;
-    distance  = seq_diff(seq, expected);
+    distance = seq_diff(seq, expected);
     in_window = (distance >= 0) && (distance < WINDOW);
     held_here = in_window && held_bits[window_index(seq)];
-    decided   = !held_here
-             && ((expiry_valid && !seq_before(expiry_limit, seq))
-              || seq_before(seq, force_seq)
-              || (flush_here && seq_before(seq, flush_seq)));
-    verdict.late      = (distance < 0) || decided;
+    decided = !held_here && ((expiry_valid && !seq_before(expiry_limit, seq)) || seq_before(
+                             seq, force_seq) || (flush_here && seq_before(seq, flush_seq)));
+    verdict.late = (distance < 0) || decided;
     verdict.duplicate = !verdict.late && held_here;
-    verdict.overrun   = !verdict.late && !in_window;
+    verdict.overrun = !verdict.late && !in_window;
     return verdict;
   endfunction
 
@@ -109,15 +107,20 @@ module cpr_stream_context
   verdict_t      query_verdict;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign query_index   = stream_index_t'(query_stream);
-  assign query_verdict = judge(query_seq, next_expected[query_index], held[query_index],
-                               force_point[query_index],
-                               flush_running && (flush_stream == query_stream), flush_point,
-                               gexp_valid, gexp_minus_lag);
+  assign query_index = stream_index_t'(query_stream);
+  assign query_verdict = judge(
+      query_seq,
+      next_expected[query_index],
+      held[query_index],
+      force_point[query_index],
+      flush_running && (flush_stream == query_stream),
+      flush_point,
+      gexp_valid,
+      gexp_minus_lag
+  );
 
-  assign query_late      = query_valid && stream_in_range(query_stream) && query_verdict.late;
-  assign query_duplicate = query_valid && stream_in_range(query_stream)
-                        && query_verdict.duplicate;
+  assign query_late = query_valid && stream_in_range(query_stream) && query_verdict.late;
+  assign query_duplicate = query_valid && stream_in_range(query_stream) && query_verdict.duplicate;
 
   // ---------------------------------------------------------------------------
   // Event step
@@ -130,15 +133,23 @@ module cpr_stream_context
   verdict_t      commit_verdict;
   seq_t          expected_plus_one;
 
-  assign event_index       = stream_index_t'(event_stream);
-  assign event_expected    = next_expected[event_index];
-  assign event_held        = held[event_index];
-  assign event_force       = force_point[event_index];
-  assign event_flush_here  = flush_running && (flush_stream == event_stream);
+  assign event_index = stream_index_t'(event_stream);
+  assign event_expected = next_expected[event_index];
+  assign event_held = held[event_index];
+  assign event_force = force_point[event_index];
+  assign event_flush_here = flush_running && (flush_stream == event_stream);
   assign expected_plus_one = event_expected + 1'b1;
 
-  assign commit_verdict = judge(event_seq, event_expected, event_held, event_force,
-                                event_flush_here, flush_point, gexp_valid, gexp_minus_lag);
+  assign commit_verdict = judge(
+      event_seq,
+      event_expected,
+      event_held,
+      event_force,
+      event_flush_here,
+      flush_point,
+      gexp_valid,
+      gexp_minus_lag
+  );
 
   always_comb begin
     if (commit_verdict.late || event_stale) begin
@@ -177,24 +188,27 @@ module cpr_stream_context
     end
   end
 
-  assign flush_attached  = stream_in_range(event_stream)
-                        && (active_attached[event_index]
-                         || (armed && shadow_attached[event_index]));
+  assign flush_attached = stream_in_range(
+      event_stream
+  ) && (active_attached[event_index] || (armed && shadow_attached[event_index]));
   assign flush_detaching = armed && active_attached[event_index] && !shadow_attached[event_index];
-  assign held_limit      = any_held ? event_expected + seq_t'(top_offset) + 1'b1 : event_expected;
-  assign new_flush_point = (flush_detaching && seq_before(held_limit, boundary)) ? boundary
-                                                                                : held_limit;
+  assign held_limit = any_held ? event_expected + seq_t'(top_offset) + 1'b1 : event_expected;
+  assign new_flush_point = (flush_detaching && seq_before(
+      held_limit, boundary
+  )) ? boundary : held_limit;
   // The held limit is past NE exactly when a position is held, which keeps the
   // adder off the path to flush_running
   assign new_flush_below = any_held || (flush_detaching && seq_before(event_expected, boundary));
-  assign flush_refused   = event_flush && (flush_running || !flush_attached);
+  assign flush_refused = event_flush && (flush_running || !flush_attached);
 
   // A flush whose point is already reached completes in its own step
   always_comb begin
     flush_done = 1'b0;
     if (event_flush && !flush_refused && !new_flush_below) begin
       flush_done = 1'b1;
-    end else if (event_release && event_flush_here && !seq_before(expected_plus_one, flush_point)) begin
+    end else if (event_release && event_flush_here && !seq_before(
+            expected_plus_one, flush_point
+        )) begin
       flush_done = 1'b1;
     end
   end
@@ -221,10 +235,9 @@ module cpr_stream_context
         force_point[stream]   <= boundary;
         below_force[stream]   <= 1'b0;
       end else if (hit && event_release) begin
-        next_expected[stream]                               <= expected_plus_one;
-        held[stream][window_index(event_expected)]          <= 1'b0;
-        below_force[stream]                                 <= seq_before(expected_plus_one,
-                                                                          event_force);
+        next_expected[stream]                      <= expected_plus_one;
+        held[stream][window_index(event_expected)] <= 1'b0;
+        below_force[stream]                        <= seq_before(expected_plus_one, event_force);
       end else if (hit && event_commit) begin
         if (commit_result == COMMIT_HELD) begin
           held[stream][window_index(event_seq)] <= 1'b1;

@@ -5,25 +5,25 @@
 module cpr_stream_expiry
   import cpr_pkg::*;
 #(
-  parameter int NUM_STREAMS = 64
+    parameter int NUM_STREAMS = 64
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [15:0]            tick_prescaler,
-  input  logic [9:0]             timeout,
-  input  logic [4:0]             due_lag,
+    input logic [15:0] tick_prescaler,
+    input logic [ 9:0] timeout,
+    input logic [ 4:0] due_lag,
 
-  input  logic                   g_valid,
-  input  seq_t                   g,
-  input  logic                   rebase_pulse,
+    input logic g_valid,
+    input seq_t g,
+    input logic rebase_pulse,
 
-  input  seq_t                   next_expected [NUM_STREAMS],
+    input seq_t next_expected[NUM_STREAMS],
 
-  output logic                   gexp_valid,
-  output seq_t                   gexp,
-  output seq_t                   gexp_minus_lag,
-  output logic [NUM_STREAMS-1:0] expired
+    output logic                   gexp_valid,
+    output seq_t                   gexp,
+    output seq_t                   gexp_minus_lag,
+    output logic [NUM_STREAMS-1:0] expired
 );
 
   typedef logic [RECORD_ADDR_BITS-1:0] record_address_t;
@@ -106,15 +106,15 @@ module cpr_stream_expiry
   assign record_address = tick ? tick_index : read_address;
 
   cpr_ram_sp #(
-    .WIDTH (SEQ_BITS),
-    .DEPTH (RECORD_DEPTH)
+      .WIDTH(SEQ_BITS),
+      .DEPTH(RECORD_DEPTH)
   ) u_record (
-    .clk        (clk),
-    .enable     (record_enable),
-    .write      (record_write),
-    .address    (record_address),
-    .write_data (g),
-    .read_data  (record_data)
+      .clk       (clk),
+      .enable    (record_enable),
+      .write     (record_write),
+      .address   (record_address),
+      .write_data(g),
+      .read_data (record_data)
   );
 
   always_ff @(posedge clk) begin
@@ -175,8 +175,8 @@ module cpr_stream_expiry
       if (!rst_n) begin
         expired[stream] <= 1'b0;
       end else begin
-        expired[stream] <= gexp_valid && !rebase_pulse
-                        && !seq_before(gexp_minus_lag, next_expected[stream]);
+        expired[stream] <= gexp_valid && !rebase_pulse &&
+            !seq_before(gexp_minus_lag, next_expected[stream]);
       end
     end
   end

@@ -17,33 +17,33 @@ interface cpr_write_if;
   logic        last;
   logic        release_slot;
 
-  modport ingress (
-    output valid,
-    output slot,
-    output beat,
-    output data,
-    output last,
-    output release_slot,
-    input  ready
+  modport ingress(
+      output valid,
+      output slot,
+      output beat,
+      output data,
+      output last,
+      output release_slot,
+      input ready
   );
 
-  modport buffer (
-    input  valid,
-    input  slot,
-    input  beat,
-    input  data,
-    input  last,
-    input  release_slot,
-    output ready
+  modport buffer(
+      input valid,
+      input slot,
+      input beat,
+      input data,
+      input last,
+      input release_slot,
+      output ready
   );
 
-  modport monitor (
-    input valid,
-    input ready,
-    input slot,
-    input beat,
-    input data,
-    input last,
-    input release_slot
+  modport monitor(
+      input valid,
+      input ready,
+      input slot,
+      input beat,
+      input data,
+      input last,
+      input release_slot
   );
 endinterface

@@ -5,49 +5,49 @@
 module cpr_buffer_check
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64,
-  parameter int NUM_SLOTS   = 256
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64,
+    parameter int NUM_SLOTS   = 256
 ) (
-  input logic                clk,
-  input logic                rst_n,
-  input logic  [SLOT_BITS:0] stream_cap,
-  input logic  [SLOT_BITS:0] output_cap,
-  input bank_t               phase,
+    input logic                clk,
+    input logic                rst_n,
+    input logic  [SLOT_BITS:0] stream_cap,
+    input logic  [SLOT_BITS:0] output_cap,
+    input bank_t               phase,
 
-  input logic    request_valid [NUM_PORTS],
-  input stream_t request_stream[NUM_PORTS],
-  input port_t   request_port  [NUM_PORTS],
-  input logic    grant         [NUM_PORTS],
-  input slot_t   grant_slot    [NUM_PORTS],
+    input logic    request_valid [NUM_PORTS],
+    input stream_t request_stream[NUM_PORTS],
+    input port_t   request_port  [NUM_PORTS],
+    input logic    grant         [NUM_PORTS],
+    input slot_t   grant_slot    [NUM_PORTS],
 
-  input logic                            write_bank_write[NUM_PORTS],
-  input bank_t                           write_bank      [NUM_PORTS],
-  input logic  [$clog2(4*NUM_SLOTS)-1:0] write_address   [NUM_PORTS],
-  input logic                            done_valid      [NUM_PORTS],
-  input logic                            done_release    [NUM_PORTS],
-  input logic  [  $clog2(NUM_SLOTS)-1:0] done_slot       [NUM_PORTS],
+    input logic                            write_bank_write[NUM_PORTS],
+    input bank_t                           write_bank      [NUM_PORTS],
+    input logic  [$clog2(4*NUM_SLOTS)-1:0] write_address   [NUM_PORTS],
+    input logic                            done_valid      [NUM_PORTS],
+    input logic                            done_release    [NUM_PORTS],
+    input logic  [  $clog2(NUM_SLOTS)-1:0] done_slot       [NUM_PORTS],
 
-  input logic                            read_req_valid[NUM_PORTS],
-  input logic                            read_req_ready[NUM_PORTS],
-  input slot_t                           read_req_slot [NUM_PORTS],
-  input logic                            read_bank_read[NUM_PORTS],
-  input bank_t                           read_bank     [NUM_PORTS],
-  input logic  [$clog2(4*NUM_SLOTS)-1:0] read_address  [NUM_PORTS],
+    input logic                            read_req_valid[NUM_PORTS],
+    input logic                            read_req_ready[NUM_PORTS],
+    input slot_t                           read_req_slot [NUM_PORTS],
+    input logic                            read_bank_read[NUM_PORTS],
+    input bank_t                           read_bank     [NUM_PORTS],
+    input logic  [$clog2(4*NUM_SLOTS)-1:0] read_address  [NUM_PORTS],
 
-  input logic  free_valid[NUM_PORTS],
-  input logic  free_ready[NUM_PORTS],
-  input slot_t free_slot [NUM_PORTS],
+    input logic  free_valid[NUM_PORTS],
+    input logic  free_ready[NUM_PORTS],
+    input slot_t free_slot [NUM_PORTS],
 
-  input logic [        NUM_SLOTS-1:0] pool,
-  input logic [        NUM_SLOTS-1:0] writing,
-  input logic [        NUM_SLOTS-1:0] freed,
-  input logic                         candidate_valid,
-  input logic [$clog2(NUM_SLOTS)-1:0] candidate,
-  input logic                         return_valid,
-  input logic [$clog2(NUM_SLOTS)-1:0] return_slot,
-  input logic [          SLOT_BITS:0] stream_count   [NUM_STREAMS],
-  input logic [          SLOT_BITS:0] output_count   [  NUM_PORTS]
+    input logic [        NUM_SLOTS-1:0] pool,
+    input logic [        NUM_SLOTS-1:0] writing,
+    input logic [        NUM_SLOTS-1:0] freed,
+    input logic                         candidate_valid,
+    input logic [$clog2(NUM_SLOTS)-1:0] candidate,
+    input logic                         return_valid,
+    input logic [$clog2(NUM_SLOTS)-1:0] return_slot,
+    input logic [          SLOT_BITS:0] stream_count   [NUM_STREAMS],
+    input logic [          SLOT_BITS:0] output_count   [  NUM_PORTS]
 );
 
   localparam int SLOT_INDEX_BITS = $clog2(NUM_SLOTS);
@@ -150,8 +150,8 @@ module cpr_buffer_check
           end
 
           if (write_bank_write[port] && address_slot(
-              write_address[port]
-            ) == slot_index_t'(slot)) begin
+                  write_address[port]
+              ) == slot_index_t'(slot)) begin
             written[slot][address_beat(write_address[port], write_bank[port])] <= 1'b1;
           end
         end
@@ -270,20 +270,20 @@ module cpr_buffer_check
     assert property (@(posedge clk) disable iff (!rst_n)
       write_bank_write[port] |->
         (state[address_slot(
-      write_address[port]
+        write_address[port]
     )] inside {SLOT_WRITING, SLOT_FREED_WRITING}) && (writer[address_slot(
-      write_address[port]
+        write_address[port]
     )] == port));
 
     a_read_after_write :
     assert property (@(posedge clk) disable iff (!rst_n)
       read_bank_read[port] |->
         (state[address_slot(
-      read_address[port]
+        read_address[port]
     )] inside {SLOT_WRITING, SLOT_STORED}) && written[address_slot(
-      read_address[port]
+        read_address[port]
     )][address_beat(
-      read_address[port], read_bank[port]
+        read_address[port], read_bank[port]
     )]);
 
     a_done_owner :
@@ -348,7 +348,7 @@ module cpr_buffer_check
 
     a_one_state:
     assert property (@(posedge clk) disable iff (!rst_n) $onehot(
-      {pool[slot], in_candidate, in_return, allocated}
+        {pool[slot], in_candidate, in_return, allocated}
     ));
 
     a_writing :

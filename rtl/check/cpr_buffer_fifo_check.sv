@@ -3,15 +3,15 @@
 // =============================================================================
 
 module cpr_buffer_fifo_check #(
-  parameter int DEPTH = 8
+    parameter int DEPTH = 8
 ) (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic                       push,
-  input logic                       pop,
-  input logic                       empty,
-  input logic                       full,
-  input logic [$clog2(DEPTH+1)-1:0] count
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       push,
+    input logic                       pop,
+    input logic                       empty,
+    input logic                       full,
+    input logic [$clog2(DEPTH+1)-1:0] count
 );
 
   a_no_overflow :

@@ -5,34 +5,34 @@
 module cpr_ctrl_check
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS = 4
+    parameter int NUM_PORTS = 4
 ) (
-  input logic                        clk,
-  input logic                        rst_n,
-  input logic                        psel,
-  input logic                        penable,
-  input logic                        pwrite,
-  input logic    [APB_ADDR_BITS-1:0] paddr,
-  input logic    [             31:0] pwdata,
-  input logic                        pready,
-  input logic    [             31:0] prdata,
-  input logic                        pslverr,
-  input logic                        irq,
-  input logic                        register_access,
-  input logic    [   IRQ_CAUSES-1:0] irq_status,
-  input logic    [   IRQ_CAUSES-1:0] irq_enable,
-  input config_t                     cfg,
-  input logic                        locked_open,
-  input logic                        commit_valid,
-  input logic                        commit_accepted,
-  input logic                        commit_refused,
-  input logic                        flush_valid,
-  input logic                        flush_ack,
-  input logic                        access_valid,
-  input logic                        access_done,
-  input logic                        counter_clear,
-  input logic    [              3:0] counter_index,
-  input logic    [             31:0] count          [COUNTERS]
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        psel,
+    input logic                        penable,
+    input logic                        pwrite,
+    input logic    [APB_ADDR_BITS-1:0] paddr,
+    input logic    [             31:0] pwdata,
+    input logic                        pready,
+    input logic    [             31:0] prdata,
+    input logic                        pslverr,
+    input logic                        irq,
+    input logic                        register_access,
+    input logic    [   IRQ_CAUSES-1:0] irq_status,
+    input logic    [   IRQ_CAUSES-1:0] irq_enable,
+    input config_t                     cfg,
+    input logic                        locked_open,
+    input logic                        commit_valid,
+    input logic                        commit_accepted,
+    input logic                        commit_refused,
+    input logic                        flush_valid,
+    input logic                        flush_ack,
+    input logic                        access_valid,
+    input logic                        access_done,
+    input logic                        counter_clear,
+    input logic    [              3:0] counter_index,
+    input logic    [             31:0] count          [COUNTERS]
 );
 
   localparam logic [PORTS_MAX-1:0] PORT_MASK = PORTS_MAX'((1 << NUM_PORTS) - 1);

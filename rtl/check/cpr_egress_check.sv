@@ -5,48 +5,48 @@
 module cpr_egress_check
   import cpr_pkg::*;
 #(
-  parameter int FIFO_DEPTH = 16,
-  parameter int TAG_DEPTH  = 16,
-  parameter int FREE_DEPTH = 8
+    parameter int FIFO_DEPTH = 16,
+    parameter int TAG_DEPTH  = 16,
+    parameter int FREE_DEPTH = 8
 ) (
-  input  logic       clk,
-  input  logic       rst_n,
-  input  size_code_e size_code,
+    input logic       clk,
+    input logic       rst_n,
+    input size_code_e size_code,
 
-  input  logic       tvalid,
-  input  logic       tready,
-  input  beat_t      tdata,
-  input  keep_t      tkeep,
-  input  logic       tlast,
+    input logic  tvalid,
+    input logic  tready,
+    input beat_t tdata,
+    input keep_t tkeep,
+    input logic  tlast,
 
-  input  logic       release_valid,
-  input  logic       release_ready,
-  input  stream_t    release_stream,
-  input  logic       release_rsp_valid,
-  input  logic       release_rsp_fill,
-  input  slot_t      release_rsp_slot,
+    input logic    release_valid,
+    input logic    release_ready,
+    input stream_t release_stream,
+    input logic    release_rsp_valid,
+    input logic    release_rsp_fill,
+    input slot_t   release_rsp_slot,
 
-  input  logic       read_valid,
-  input  slot_t      read_slot,
-  input  logic       read_rsp_valid,
-  input  logic       free_valid,
-  input  logic       free_ready,
-  input  slot_t      free_slot,
+    input logic  read_valid,
+    input slot_t read_slot,
+    input logic  read_rsp_valid,
+    input logic  free_valid,
+    input logic  free_ready,
+    input slot_t free_slot,
 
-  input  logic [$clog2(FIFO_DEPTH):0] fifo_count,
-  input  logic [$clog2(TAG_DEPTH):0]  tag_count,
-  input  logic [$clog2(FREE_DEPTH):0] free_count,
-  input  logic [$clog2(FREE_DEPTH):0] free_held,
-  input  logic [4:0]                  discard_total
+    input logic [$clog2(FIFO_DEPTH):0] fifo_count,
+    input logic [ $clog2(TAG_DEPTH):0] tag_count,
+    input logic [$clog2(FREE_DEPTH):0] free_count,
+    input logic [$clog2(FREE_DEPTH):0] free_held,
+    input logic [                 4:0] discard_total
 );
 
   // ---------------------------------------------------------------------------
   // Packet tracking
   // ---------------------------------------------------------------------------
-  logic       in_packet;
-  logic [5:0] beats_taken;
-  logic [5:0] payload_count;
-  logic       outstanding;
+  logic                 in_packet;
+  logic [          5:0] beats_taken;
+  logic [          5:0] payload_count;
+  logic                 outstanding;
   logic [SLOTS_MAX-1:0] owned;
 
   assign payload_count = 6'(payload_beats(size_code));
@@ -81,16 +81,19 @@ module cpr_egress_check
   // ---------------------------------------------------------------------------
   // AXI4-Stream master
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid && !tready |=> tvalid && $stable(tdata) && $stable(tlast) && $stable(tkeep))
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ) && $stable(
+      tkeep
+  ))
   else $error("output beat withdrawn or changed under stall");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_packet |-> tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_packet |-> tvalid)
   else $error("gap inside a started packet");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid |-> tkeep == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> tkeep == '1)
   else $error("tkeep not all ones");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,34 +108,37 @@ module cpr_egress_check
   // Release requests
   // ---------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid && !release_ready |=> release_valid && $stable(release_stream))
+    release_valid && !release_ready |=> release_valid && $stable(
+      release_stream
+  ))
   else $error("release request withdrawn or changed");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid |-> !outstanding)
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !outstanding)
   else $error("second release request outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_rsp_valid |-> outstanding)
+  assert property (@(posedge clk) disable iff (!rst_n) release_rsp_valid |-> outstanding)
   else $error("release response without a request");
 
   // ---------------------------------------------------------------------------
   // Credits and queues
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_count <= ($clog2(FIFO_DEPTH) + 1)'(FIFO_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= ($clog2(
+      FIFO_DEPTH
+  ) + 1)'(FIFO_DEPTH))
   else $error("output FIFO overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tag_count <= ($clog2(TAG_DEPTH) + 1)'(TAG_DEPTH) && !(read_rsp_valid && tag_count == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) tag_count <= ($clog2(
+      TAG_DEPTH
+  ) + 1)'(TAG_DEPTH) && !(read_rsp_valid && tag_count == '0))
   else $error("read tag overflow or response without a read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_count <= free_held && free_held <= ($clog2(FREE_DEPTH) + 1)'(FREE_DEPTH))
+    free_count <= free_held && free_held <= ($clog2(
+      FREE_DEPTH
+  ) + 1)'(FREE_DEPTH))
   else $error("free queue overflow or reservation lost");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    discard_total < 5'd31)
+  assert property (@(posedge clk) disable iff (!rst_n) discard_total < 5'd31)
   else $error("discard backlog overflow");
 
   // ---------------------------------------------------------------------------
@@ -142,8 +148,7 @@ module cpr_egress_check
     release_rsp_valid && !release_rsp_fill |-> !owned[release_rsp_slot])
   else $error("slot released twice to this output");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    free_valid |-> owned[free_slot])
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> owned[free_slot])
   else $error("free of a slot this output does not hold");
 
   assert property (@(posedge clk) disable iff (!rst_n)

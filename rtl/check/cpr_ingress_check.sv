@@ -5,49 +5,49 @@
 module cpr_ingress_check
   import cpr_pkg::*;
 (
-  input logic           clk,
-  input logic           rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic           s_axis_tvalid,
-  input logic           s_axis_tready,
-  input beat_t          s_axis_tdata,
-  input keep_t          s_axis_tkeep,
-  input logic           s_axis_tlast,
+    input logic  s_axis_tvalid,
+    input logic  s_axis_tready,
+    input beat_t s_axis_tdata,
+    input keep_t s_axis_tkeep,
+    input logic  s_axis_tlast,
 
-  input logic           lookup_req_valid,
-  input logic           lookup_req_ready,
-  input source_t        lookup_req_source,
-  input group_t         lookup_req_group,
-  input seq_t           lookup_req_seq,
-  input logic           lookup_rsp_valid,
+    input logic    lookup_req_valid,
+    input logic    lookup_req_ready,
+    input source_t lookup_req_source,
+    input group_t  lookup_req_group,
+    input seq_t    lookup_req_seq,
+    input logic    lookup_rsp_valid,
 
-  input logic           slot_req_valid,
-  input stream_t        slot_req_stream,
-  input port_t          slot_req_port,
-  input user_flags_t    slot_req_flags,
-  input logic           slot_grant,
-  input slot_t          slot_grant_slot,
+    input logic        slot_req_valid,
+    input stream_t     slot_req_stream,
+    input port_t       slot_req_port,
+    input user_flags_t slot_req_flags,
+    input logic        slot_grant,
+    input slot_t       slot_grant_slot,
 
-  input logic           write_valid,
-  input logic           write_ready,
-  input slot_t          write_slot,
-  input beat_index_t    write_beat,
-  input beat_t          write_data,
-  input logic           write_last,
-  input logic           write_release_slot,
+    input logic        write_valid,
+    input logic        write_ready,
+    input slot_t       write_slot,
+    input beat_index_t write_beat,
+    input beat_t       write_data,
+    input logic        write_last,
+    input logic        write_release_slot,
 
-  input logic           commit_valid,
-  input logic           commit_ready,
-  input stream_t        commit_stream,
-  input seq_t           commit_seq,
-  input slot_t          commit_slot,
-  input logic           commit_rsp_valid,
-  input commit_result_e commit_rsp_result,
+    input logic           commit_valid,
+    input logic           commit_ready,
+    input stream_t        commit_stream,
+    input seq_t           commit_seq,
+    input slot_t          commit_slot,
+    input logic           commit_rsp_valid,
+    input commit_result_e commit_rsp_result,
 
-  input logic           fifo_push,
-  input logic           fifo_pop,
-  input logic           fifo_full,
-  input logic           fifo_valid
+    input logic fifo_push,
+    input logic fifo_pop,
+    input logic fifo_full,
+    input logic fifo_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -70,14 +70,14 @@ module cpr_ingress_check
   // ---------------------------------------------------------------------------
   // Reference state
   // ---------------------------------------------------------------------------
-  logic                 lookup_outstanding;
-  logic                 commit_outstanding;
-  slot_t                commit_outstanding_slot;
-  logic [SLOTS_MAX-1:0] owned;
-  logic [SLOTS_MAX-1:0] complete;
-  logic [SLOTS_MAX-1:0] committed;
-  beat_index_t          expected_beat;
-  slot_t                packet_slot;
+  logic                        lookup_outstanding;
+  logic                        commit_outstanding;
+  slot_t                       commit_outstanding_slot;
+  logic        [SLOTS_MAX-1:0] owned;
+  logic        [SLOTS_MAX-1:0] complete;
+  logic        [SLOTS_MAX-1:0] committed;
+  beat_index_t                 expected_beat;
+  slot_t                       packet_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,80 +134,122 @@ module cpr_ingress_check
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
-  a_reset_quiet: assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     !rst_n |-> !s_axis_tready && !lookup_req_valid && !slot_req_valid && !write_valid &&
                !commit_valid);
 
   // ---------------------------------------------------------------------------
   // Input stream
   // ---------------------------------------------------------------------------
-  a_input_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_input_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     s_axis_tvalid && !s_axis_tready |=>
-      s_axis_tvalid && $stable(s_axis_tdata) && $stable(s_axis_tkeep) && $stable(s_axis_tlast));
+      s_axis_tvalid && $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tkeep
+  ) && $stable(
+      s_axis_tlast
+  ));
 
-  a_fifo_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-    !(fifo_push && fifo_full));
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push && fifo_full));
 
-  a_fifo_underflow: assert property (@(posedge clk) disable iff (!rst_n)
-    !(fifo_pop && !fifo_valid));
+  a_fifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_pop && !fifo_valid));
 
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  a_lookup_single: assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_req_valid |-> !lookup_outstanding);
+  a_lookup_single :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_req_valid |-> !lookup_outstanding);
 
-  a_lookup_response: assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_rsp_valid |-> lookup_outstanding);
+  a_lookup_response :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> lookup_outstanding);
 
-  a_lookup_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_lookup_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     lookup_req_valid && !lookup_req_ready |=>
-      lookup_req_valid && $stable(lookup_req_source) && $stable(lookup_req_group) &&
-      $stable(lookup_req_seq));
+      lookup_req_valid && $stable(
+      lookup_req_source
+  ) && $stable(
+      lookup_req_group
+  ) && $stable(
+      lookup_req_seq
+  ));
 
   // ---------------------------------------------------------------------------
   // Slot request and ownership
   // ---------------------------------------------------------------------------
-  a_request_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot_req_valid && !slot_grant ##1 slot_req_valid |->
-      $stable(slot_req_stream) && $stable(slot_req_port) && $stable(slot_req_flags));
+      $stable(
+      slot_req_stream
+  ) && $stable(
+      slot_req_port
+  ) && $stable(
+      slot_req_flags
+  ));
 
-  a_grant_free: assert property (@(posedge clk) disable iff (!rst_n)
-    grant_taken |-> !owned[slot_grant_slot]);
+  a_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_taken |-> !owned[slot_grant_slot]);
 
-  a_write_owned: assert property (@(posedge clk) disable iff (!rst_n)
-    write_valid |-> owned[write_slot]);
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> owned[write_slot]);
 
-  a_data_open: assert property (@(posedge clk) disable iff (!rst_n)
+  a_data_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && !write_release_slot |-> !complete[write_slot] && !committed[write_slot]);
 
-  a_token_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_token_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     token_taken |-> !(commit_outstanding && commit_outstanding_slot == write_slot) &&
                     !(commit_valid && commit_slot == write_slot));
 
-  a_write_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && !write_ready |=>
-      write_valid && $stable(write_slot) && $stable(write_beat) && $stable(write_last) &&
-      $stable(write_release_slot) && (write_release_slot || $stable(write_data)));
+      write_valid && $stable(
+      write_slot
+  ) && $stable(
+      write_beat
+  ) && $stable(
+      write_last
+  ) && $stable(
+      write_release_slot
+  ) && (write_release_slot || $stable(
+      write_data
+  )));
 
-  a_beat_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     data_taken |-> write_beat == expected_beat &&
                    (expected_beat == '0 || write_slot == packet_slot));
 
   // ---------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------
-  a_commit_complete: assert property (@(posedge clk) disable iff (!rst_n)
+  a_commit_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
     commit_valid |-> owned[commit_slot] && complete[commit_slot]);
 
-  a_commit_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     commit_valid && !commit_ready |=>
-      commit_valid && $stable(commit_stream) && $stable(commit_seq) && $stable(commit_slot));
+      commit_valid && $stable(
+      commit_stream
+  ) && $stable(
+      commit_seq
+  ) && $stable(
+      commit_slot
+  ));
 
-  a_commit_single: assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> !commit_outstanding);
+  a_commit_single :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !commit_outstanding);
 
-  a_commit_response: assert property (@(posedge clk) disable iff (!rst_n)
-    commit_rsp_valid |-> commit_outstanding);
+  a_commit_response :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_rsp_valid |-> commit_outstanding);
 
 endmodule

@@ -5,65 +5,65 @@
 module cpr_stream_check
   import cpr_pkg::*;
 #(
-  parameter int NUM_PORTS   = 4,
-  parameter int NUM_STREAMS = 64,
-  parameter int WINDOW      = 16
+    parameter int NUM_PORTS   = 4,
+    parameter int NUM_STREAMS = 64,
+    parameter int WINDOW      = 16
 ) (
-  input logic                   clk,
-  input logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                   commit_valid   [NUM_PORTS],
-  input stream_t                commit_stream  [NUM_PORTS],
-  input seq_t                   commit_seq     [NUM_PORTS],
-  input slot_t                  commit_slot    [NUM_PORTS],
-  input logic                   release_valid  [NUM_PORTS],
-  input stream_t                release_stream [NUM_PORTS],
-  input logic [2*NUM_PORTS-1:0] grant,
-  input logic                   commit_done,
-  input port_t                  commit_port,
-  input logic                   response_valid,
-  input port_t                  response_port,
-  input logic                   response_fill,
-  input slot_t                  response_slot,
-  input seq_t                   response_seq,
-  input logic                   flush_command,
-  input logic                   flush_pending,
-  input logic                   flush_ack,
+    input logic                      commit_valid  [NUM_PORTS],
+    input stream_t                   commit_stream [NUM_PORTS],
+    input seq_t                      commit_seq    [NUM_PORTS],
+    input slot_t                     commit_slot   [NUM_PORTS],
+    input logic                      release_valid [NUM_PORTS],
+    input stream_t                   release_stream[NUM_PORTS],
+    input logic    [2*NUM_PORTS-1:0] grant,
+    input logic                      commit_done,
+    input port_t                     commit_port,
+    input logic                      response_valid,
+    input port_t                     response_port,
+    input logic                      response_fill,
+    input slot_t                     response_slot,
+    input seq_t                      response_seq,
+    input logic                      flush_command,
+    input logic                      flush_pending,
+    input logic                      flush_ack,
 
-  input logic                   event_commit,
-  input logic                   event_release,
-  input stream_t                event_stream,
-  input seq_t                   event_seq,
-  input slot_t                  event_slot,
-  input commit_result_e         commit_result,
-  input logic                   release_fill,
-  input seq_t                   release_seq,
+    input logic           event_commit,
+    input logic           event_release,
+    input stream_t        event_stream,
+    input seq_t           event_seq,
+    input slot_t          event_slot,
+    input commit_result_e commit_result,
+    input logic           release_fill,
+    input seq_t           release_seq,
 
-  input seq_t                   next_expected  [NUM_STREAMS],
-  input logic [WINDOW-1:0]      held           [NUM_STREAMS],
-  input seq_t                   force_point    [NUM_STREAMS],
-  input logic                   flush_running,
-  input stream_t                flush_stream,
-  input seq_t                   flush_point,
-  input logic [NUM_STREAMS-1:0] arm_reset,
-  input logic                   gexp_valid,
-  input seq_t                   gexp_minus_lag,
+    input seq_t                      next_expected [NUM_STREAMS],
+    input logic    [     WINDOW-1:0] held          [NUM_STREAMS],
+    input seq_t                      force_point   [NUM_STREAMS],
+    input logic                      flush_running,
+    input stream_t                   flush_stream,
+    input seq_t                      flush_point,
+    input logic    [NUM_STREAMS-1:0] arm_reset,
+    input logic                      gexp_valid,
+    input seq_t                      gexp_minus_lag,
 
-  input logic                   armed,
-  input seq_t                   boundary,
-  input logic [NUM_STREAMS-1:0] active_attached,
-  input logic [NUM_STREAMS-1:0] shadow_attached,
-  input port_t                  active_port    [NUM_STREAMS],
-  input port_t                  shadow_port    [NUM_STREAMS],
-  input logic [NUM_STREAMS-1:0] releasable     [NUM_PORTS],
-  input logic                   retire_ready
+    input logic                    armed,
+    input seq_t                    boundary,
+    input logic  [NUM_STREAMS-1:0] active_attached,
+    input logic  [NUM_STREAMS-1:0] shadow_attached,
+    input port_t                   active_port    [NUM_STREAMS],
+    input port_t                   shadow_port    [NUM_STREAMS],
+    input logic  [NUM_STREAMS-1:0] releasable     [  NUM_PORTS],
+    input logic                    retire_ready
 );
 
   localparam int STREAM_INDEX_BITS = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
-  localparam int WINDOW_BITS       = (WINDOW > 1) ? $clog2(WINDOW) : 1;
+  localparam int WINDOW_BITS = (WINDOW > 1) ? $clog2(WINDOW) : 1;
 
   typedef logic [STREAM_INDEX_BITS-1:0] stream_index_t;
-  typedef logic [WINDOW_BITS-1:0]       window_index_t;
+  typedef logic [WINDOW_BITS-1:0] window_index_t;
 
   // ---------------------------------------------------------------------------
   // Requests and answers
@@ -77,16 +77,16 @@ module cpr_stream_check
   logic [NUM_PORTS-1:0] release_answer;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic          commit_waiting;
-    stream_t       commit_stream_before;
-    seq_t          commit_seq_before;
-    slot_t         commit_slot_before;
-    logic          release_waiting;
-    stream_t       release_stream_before;
-    logic [1:0]    commit_taken_history;
-    logic [2:0]    release_taken_history;
-    logic [1:0]    mask_count;
-    stream_index_t masked_stream;
+    logic                commit_waiting;
+    stream_t             commit_stream_before;
+    seq_t                commit_seq_before;
+    slot_t               commit_slot_before;
+    logic                release_waiting;
+    stream_t             release_stream_before;
+    logic          [1:0] commit_taken_history;
+    logic          [2:0] release_taken_history;
+    logic          [1:0] mask_count;
+    stream_index_t       masked_stream;
 
     assign commit_taken[port]   = commit_valid[port] && grant[port];
     assign release_taken[port]  = release_valid[port] && grant[NUM_PORTS+port];
@@ -174,7 +174,7 @@ module cpr_stream_check
   // Sequence order per stream
   // ---------------------------------------------------------------------------
   logic [NUM_STREAMS-1:0] release_hit;
-  seq_t                   released_last [NUM_STREAMS];
+  seq_t                   released_last   [NUM_STREAMS];
   logic [NUM_STREAMS-1:0] released_any;
   seq_t                   boundary_before;
   logic                   running_before;
@@ -236,12 +236,12 @@ module cpr_stream_check
   // The checker keeps the sequence and slot of every held position apart from
   // the design, so a held bit that falls out of the window or a slot that
   // comes back changed is seen.
-  seq_t                 held_seq    [NUM_STREAMS][WINDOW];
-  slot_t                held_slot   [NUM_STREAMS][WINDOW];
-  logic [SLOTS_MAX-1:0] slot_in_use;
-  logic                 held_commit;
-  stream_index_t        event_index;
-  slot_t                expected_slot;
+  seq_t                          held_seq      [NUM_STREAMS][WINDOW];
+  slot_t                         held_slot     [NUM_STREAMS][WINDOW];
+  logic          [SLOTS_MAX-1:0] slot_in_use;
+  logic                          held_commit;
+  stream_index_t                 event_index;
+  slot_t                         expected_slot;
 
   assign held_commit   = event_commit && (commit_result == COMMIT_HELD);
   assign event_index   = stream_index_t'(event_stream);
@@ -265,10 +265,10 @@ module cpr_stream_check
   assert property (@(posedge clk) disable iff (!rst_n) held_commit |-> !slot_in_use[event_slot])
   else $error("slot %0d held twice", event_slot);
 
-  logic [1:0] release_history;
-  logic       fill_before     [2];
-  seq_t       sequence_before [2];
-  slot_t      slot_before     [2];
+  logic  [1:0] release_history;
+  logic        fill_before     [2];
+  seq_t        sequence_before [2];
+  slot_t       slot_before     [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -299,9 +299,11 @@ module cpr_stream_check
     window_fault = '0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       for (int index = 0; index < WINDOW; index++) begin
-        if (held[stream][index]
-            && ((seq_diff(held_seq[stream][index], next_expected[stream]) < 0)
-             || (seq_diff(held_seq[stream][index], next_expected[stream]) >= WINDOW))) begin
+        if (held[stream][index] && ((seq_diff(
+                held_seq[stream][index], next_expected[stream]
+            ) < 0) || (seq_diff(
+                held_seq[stream][index], next_expected[stream]
+            ) >= WINDOW))) begin
           window_fault[stream] = 1'b1;
         end
       end
@@ -314,25 +316,29 @@ module cpr_stream_check
   // ---------------------------------------------------------------------------
   // Releasable heads and retirement
   // ---------------------------------------------------------------------------
-  logic [NUM_STREAMS-1:0] head_decided;
-  logic [NUM_STREAMS-1:0] head_shadow;
-  logic [NUM_STREAMS-1:0] head_attached;
-  port_t                  head_port [NUM_STREAMS];
-  logic [NUM_STREAMS-1:0] retire_fault;
+  logic  [NUM_STREAMS-1:0] head_decided;
+  logic  [NUM_STREAMS-1:0] head_shadow;
+  logic  [NUM_STREAMS-1:0] head_attached;
+  port_t                   head_port     [NUM_STREAMS];
+  logic  [NUM_STREAMS-1:0] retire_fault;
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head
     assign head_decided[stream]  = held[stream][window_index_t'(next_expected[stream])]
                                 || (gexp_valid
-                                 && !seq_before(gexp_minus_lag, next_expected[stream]))
-                                || seq_before(next_expected[stream], force_point[stream])
-                                || (flush_running && (flush_stream == stream_t'(stream))
-                                 && seq_before(next_expected[stream], flush_point));
-    assign head_shadow[stream]   = armed && !seq_before(next_expected[stream], boundary);
+                                 && !seq_before(
+        gexp_minus_lag, next_expected[stream]
+    )) || seq_before(
+        next_expected[stream], force_point[stream]
+    ) || (flush_running && (flush_stream == stream_t'(stream)) && seq_before(
+        next_expected[stream], flush_point
+    ));
+    assign head_shadow[stream] = armed && !seq_before(next_expected[stream], boundary);
     assign head_attached[stream] = head_shadow[stream] ? shadow_attached[stream]
                                                        : active_attached[stream];
-    assign head_port[stream]     = head_shadow[stream] ? shadow_port[stream] : active_port[stream];
-    assign retire_fault[stream]  = active_attached[stream]
-                                && seq_before(next_expected[stream], boundary);
+    assign head_port[stream] = head_shadow[stream] ? shadow_port[stream] : active_port[stream];
+    assign retire_fault[stream] = active_attached[stream] && seq_before(
+        next_expected[stream], boundary
+    );
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_offer
