@@ -28,7 +28,7 @@ UNIT_TESTS  := buffer stream remap_ctrl
 TOP_TESTS   := $(shell cat dv/tests/top_tests.txt 2>/dev/null | sed -e 's/#.*//' | xargs)
 KNOWN_FAIL  := dv/tests/known_failures.txt
 
-.PHONY: all ci lint test elab coverage formal mutants one synth pnr model clean
+.PHONY: all ci lint test elab coverage formal mutants one synth pnr model format clean
 all: lint test elab
 
 ci: lint test elab coverage formal mutants
@@ -139,6 +139,10 @@ synth:
 model:
 	@mkdir -p $(BUILD)/model
 	dv/protocol/run_models.sh $(BUILD)/model
+
+# Verible layout of the RTL
+format:
+	verible-verilog-format --flagfile=.verible-format --inplace rtl/*.sv rtl/check/*.sv
 
 clean:
 	rm -rf $(BUILD)
