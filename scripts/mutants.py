@@ -195,8 +195,11 @@ def run_row(row, args):
         return "gone", "line has changed, row must leave the table"
     result = os.path.join("build", "test", row["test"] + ".result")
     try:
-        subprocess.run(["make", "--no-print-directory", result], cwd=tree,
-                       capture_output=True, text=True, timeout=args.timeout)
+        # The copy runs its own make, free of the calling make's variables
+        environment = {key: value for key, value in os.environ.items()
+                       if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+        subprocess.run(["make", "--no-print-directory", "BUILD=build", result], cwd=tree,
+                       capture_output=True, text=True, timeout=args.timeout, env=environment)
         verdict = open(os.path.join(tree, result)).read().strip()
     except subprocess.TimeoutExpired:
         verdict = "TIMEOUT wall clock"
