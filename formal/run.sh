@@ -1,0 +1,119 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : run every formal proof and report one line each
+# =============================================================================
+
+set -u
+
+if [[ $# -ne 1 ]]; then
+  echo "usage: $0 BUILD_DIR" >&2
+  exit 2
+fi
+
+here=$(cd "$(dirname "$0")" && pwd)
+mkdir -p "$1" || exit 2
+build=$(cd "$1" && pwd)
+jobs=${FORMAL_JOBS:-2}
+
+# -----------------------------------------------------------------------------
+# Proofs: name, folder, sby file, task, engine, kind and depth
+# -----------------------------------------------------------------------------
+# The two long stream tasks go first so that they run side by side.
+proofs=(
+  "stream_cover    stream  stream.sby    cover  smtbmc-yices     cover-15"
+  "stream_prove    stream  stream.sby    prove  smtbmc-yices     k-induction-2"
+  "freelist_prove  buffer  freelist.sby  prove  smtbmc-bitwuzla  k-induction-2"
+  "freelist_cover  buffer  freelist.sby  cover  smtbmc-bitwuzla  cover-20"
+)
+
+# Proofs expected to fail, one per line: name and reason
+known_file="$here/known_failures.txt"
+
+known_reason() {
+  [[ -f "$known_file" ]] || return 1
+  awk -v name="$1" '$1 == name { $1 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' \
+    "$known_file"
+}
+
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "ERROR $tool not found"
+    echo "formal: 0 passed, ${#proofs[@]} failed"
+    exit 1
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# One proof
+# -----------------------------------------------------------------------------
+run_one() {
+  local name=$1 folder=$2 file=$3 task=$4 engine=$5 depth=$6
+  local work="$build/$name"
+  local start end verdict status
+
+  rm -rf "$work"
+  start=$(date +%s)
+  (cd "$here/$folder" && timeout --kill-after=30 600 sby -f -d "$work" "$file" "$task") \
+    > "$build/$name.log" 2>&1
+  end=$(date +%s)
+
+  # Only a PASS in the status file counts. An undriven wire in the model
+  # would make a property vacuous, so it turns a pass into an error.
+  status=$(awk 'NR == 1 { print $1 }' "$work/status" 2> /dev/null)
+  case "$status" in
+    PASS) verdict=PASS ;;
+    FAIL) verdict=FAIL ;;
+    *) verdict=ERROR ;;
+  esac
+  if [[ $verdict == PASS ]] && grep -q "has no driver" "$work"/model/design*.log 2> /dev/null; then
+    verdict=ERROR
+  fi
+
+  printf '%-5s %-15s %-16s %-14s %4d s\n' "$verdict" "$name" "$engine" "$depth" \
+    "$((end - start))" > "$build/$name.result"
+}
+
+# -----------------------------------------------------------------------------
+# All proofs, a few at a time
+# -----------------------------------------------------------------------------
+rm -f "$build"/*.result
+running=0
+for entry in "${proofs[@]}"; do
+  # shellcheck disable=SC2086
+  run_one $entry &
+  running=$((running + 1))
+  if [[ $running -ge $jobs ]]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+known=0
+for entry in "${proofs[@]}"; do
+  name=${entry%% *}
+  if [[ ! -s "$build/$name.result" ]]; then
+    echo "ERROR $name no result"
+    failed=$((failed + 1))
+    continue
+  fi
+  line=$(cat "$build/$name.result")
+  if [[ ${line%% *} == PASS ]]; then
+    echo "$line"
+    passed=$((passed + 1))
+  elif reason=$(known_reason "$name"); then
+    echo "$line (known failure: $reason)"
+    known=$((known + 1))
+  else
+    echo "$line"
+    failed=$((failed + 1))
+  fi
+done
+
+if [[ $known -gt 0 ]]; then
+  echo "formal: $known known failure(s), listed in formal/known_failures.txt"
+fi
+echo "formal: $passed passed, $failed failed"
+[[ $failed -eq 0 ]]
