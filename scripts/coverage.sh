@@ -29,8 +29,11 @@ done
 obj="$build/top"
 verilator "${verilator_flags[@]}" -f dv/tb/tb.f --top-module tb_top -Mdir "$obj" \
   > "$build/top.build.log" 2>&1
-for name in $(sed -e 's/#.*//' dv/tests/top_tests.txt | xargs); do
-  dir="$build/top_$name"
+# The full-length target runs repeat the load of their short forms, which are kept
+long_runs=" target1 target4 "
+run_top() {
+  local name=$1
+  local dir="$build/top_$name"
   mkdir -p "$dir"
   if [[ -f "dv/tests/cases/$name.stim" ]]; then
     cp "dv/tests/cases/$name.stim" "$dir/test.stim"
@@ -39,9 +42,16 @@ for name in $(sed -e 's/#.*//' dv/tests/top_tests.txt | xargs); do
   fi
   (cd "$dir" && "$obj/Vtb_top" +stim=test.stim +log=observed.log +verilator+seed+"$seed" \
     +verilator+rand+reset+2 > run.log 2>&1) || echo "coverage: top $name failed, see $dir/run.log"
-  mv "$dir/coverage.dat" "$dir/top.dat" 2> /dev/null || true
-  runs+=("$dir/top.dat")
+}
+for name in $(sed -e 's/#.*//' dv/tests/top_tests.txt | xargs); do
+  [[ "$long_runs" == *" $name "* ]] && continue
+  run_top "$name" &
+  while (( $(jobs -rp | wc -l) >= $(nproc) )); do
+    wait -n
+  done
+  runs+=("$build/top_$name/coverage.dat")
 done
+wait
 
 # Merge and measure the RTL only (checkers and testbenches excluded)
 verilator_coverage --write "$build/merged.dat" "${runs[@]}" > /dev/null
