@@ -7,9 +7,12 @@ Campobasso-PR Design Review
 
 The microarchitecture was reviewed twice before the RTL was written, by
 working concrete cases through it, and the findings are listed below with
-their fixes. Section numbers refer to the Campobasso-PR Interface
+their fixes. Findings of the first review are numbered R1 to R11 and those
+of the second S1 to S6, and the test names of the verification plan use
+these numbers. Section numbers refer to the Campobasso-PR Interface
 Specification unless another document is named. The last column names the
-tests that cover each finding. Every test named there passes in ``make test``.
+tests that cover each finding. Every test named there passes in ``make test``,
+and the protocol models named there run clean in ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +23,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
      - Severity
      - Fix
      - Covering test or run
-   * - Commit that detaches every stream never retires
+   * - R1 Commit that detaches every stream never retires
      - G moved only on routed headers. With every header at or past B
        unrouted, G stopped below B + L - 1, a hole just below B never became
        due, and every later commit and table write was refused until reset.
@@ -29,7 +32,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
        The flush point of a detaching stream is at least B (section 9).
      - make test: review_r1, rebase_lower and review_r6; stream unit
        test flush_detached
-   * - Boundary behind a packet already looked up
+   * - R2 Boundary behind a packet already looked up
      - An unrouted header of a source that the shadow attaches arrived before
        the commit without moving G. B = G + 1 then covered its sequence, and
        the received packet was replaced by a fill.
@@ -37,7 +40,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
      - As above. No header at or past B has been looked up when a commit arms
        (section 10.3).
      - make test: review_r2
-   * - G history too short for a 1 ms timeout
+   * - R3 G history too short for a 1 ms timeout
      - A 64-entry history at 13.5 us per slice lost a due value after 864 us,
        so a hole with T = 1 ms was filled 136 us early.
      - high
@@ -47,7 +50,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
      - make test: target3, review_r3 and tick; stream unit tests
        expiry_t1_fast, expiry_t1_slow, expiry_t1000_fast and
        expiry_t1000_slow
-   * - Target 3 missed under load
+   * - R4 Target 3 missed under load
      - Fills were decided when the output picked the stream, so a fill waited
        behind 33-beat packets, and several holes expiring together on one
        output could not all start within 128 cycles.
@@ -56,7 +59,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
        output, and target 3 is measured at the decision (sections 7.3, 18).
      - make test: target3, review_r4 and corner_fill_then_packet; stream
        unit test four_holes
-   * - Stream stays behind its window after a stall
+   * - R5 Stream stays behind its window after a stall
      - Overrun drops became holes that waited for T, so with a long T every
        new arrival overran again and one lost packet cost 3 of every 16
        packets from then on.
@@ -65,7 +68,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
        once (section 7.3).
      - make test: corner_stall, review_r5_stall and review_r5; stream unit
        tests stall_recovery and lost_packet
-   * - Station cannot be re-based
+   * - R6 Station cannot be re-based
      - After an outage longer than J slices or a backward jump of the time
        base every header was a sequence error or late, G froze, and the late
        commit rule overrode any new boundary.
@@ -74,7 +77,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
        at B = N and sets G = N - 1 (section 10.3).
      - make test: review_r6 and rebase_lower; remap unit test, re-base
        when no stream is attached
-   * - One board ahead makes the station late
+   * - R7 One board ahead makes the station late
      - A board stepping ahead by less than J moved G, other streams' holes
        became due early, and their packets then arrived late.
      - medium
@@ -82,7 +85,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
        6.2, 15.3). Gradual drift remains a limitation (section 19).
      - make test: review_r7; remap unit test, J above L and L below J
        refused
-   * - Disable frees a slot still being read
+   * - R8 Disable frees a slot still being read
      - Disabling a stalled output freed the slot of the packet on the wire.
        It was granted again and overwritten, and the output either dropped
        tvalid in mid-packet or sent another packet's data.
@@ -90,7 +93,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
      - A packet already presented keeps its slot and tvalid to its tlast
        handshake, and later releases are freed at once (section 12).
      - make test: output_disable
-   * - Header flags lost
+   * - R9 Header flags lost
      - A slot holds only the payload, so rebuilt headers lost every flag but
        the fill flag.
      - high
@@ -98,7 +101,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
        (sections 4.3, 8.1).
      - make test: every top-level test (random user flags) and
        malformed_mix
-   * - 1,000 commits do not fit target 1's run
+   * - R10 1,000 commits do not fit target 1's run
      - Every commit copied all 1,024 entries back through the single-port
        table RAM.
      - medium
@@ -106,14 +109,14 @@ tests that cover each finding. Every test named there passes in ``make test``.
        (section 10.5).
      - make test: target4; remap unit test, dirty entries copied back
        after retire
-   * - Target 2 without margin
+   * - R11 Target 2 without margin
      - The latency budget summed to exactly 32 cycles.
      - low
      - Commit in the cycle after the last beat and start the header when
        beat 0 follows, for a budget of 24 cycles (Campobasso-PR
        Microarchitecture, section 11).
      - make test: target2, target2_256, target2_512 and target2_1024
-   * - Disabled output stuck in mid-packet never drains
+   * - S1 Disabled output stuck in mid-packet never drains
      - With tready held low in mid-packet and the output disabled, the output
        waited for the packet to end before taking releases, so its streams
        kept their heads and no commit retired.
@@ -121,14 +124,14 @@ tests that cover each finding. Every test named there passes in ``make test``.
      - The output keeps picking and discarding releases at full rate while
        the started packet is stuck (section 12).
      - make test: output_disable
-   * - Pause longer than J locks out traffic
+   * - S2 Pause longer than J locks out traffic
      - After all inputs paused for more than J slices every header was a
        sequence error, so G never moved again.
      - high
      - Four consistent sequence-error headers resynchronize G (section 6.3).
      - make test: pause_resync; remap unit test, G resync after a pause
        longer than J
-   * - Truncated packet overwrites a re-granted slot
+   * - S3 Truncated packet overwrites a re-granted slot
      - A truncated packet freed its slot while some of its beats were still
        staged. The slot was granted again, and the staged beats overwrote the
        new packet.
@@ -137,14 +140,14 @@ tests that cover each finding. Every test named there passes in ``make test``.
        complete (section 11).
      - make test: truncated_slot; buffer unit test, directed truncation
        case
-   * - Re-base to a lower count expires every position
+   * - S4 Re-base to a lower count expires every position
      - After a re-base to a count below the old G, G_exp kept the old value
        and every position of the new streams expired at once.
      - high
      - A re-base sets G_exp to N - 1 and keeps the record from being read
        until T ticks have passed (section 7.1).
      - make test: rebase_lower; stream unit test rebase_lower
-   * - Duplicate mapping leaves a wrong route record
+   * - S5 Duplicate mapping leaves a wrong route record
      - Two shadow entries mapped to one stream. Clearing one of them left the
        route record of the cleared entry, and the next commit misrouted the
        stream.
@@ -153,7 +156,7 @@ tests that cover each finding. Every test named there passes in ``make test``.
        entry is refused (section 10.1).
      - make test: apb_rules; remap unit test, duplicate stream mapping
        refused
-   * - Expiry one tick late
+   * - S6 Expiry one tick late
      - Reading the record T + 1 ticks back decided a hole up to one tick
        after T, beyond the 128-cycle limit at the reset prescaler.
      - medium
