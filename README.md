@@ -60,7 +60,7 @@ Test command: `make ci`
 | `make formal` | SymbiYosys proofs at the small size |
 | `make mutants` | Deliberate one-line RTL faults run against their tests |
 | `make synth` | Full-size synthesis at the slow corner (outside CI) |
-| `make model` | Murphi models of the stream protocol (outside CI) |
+| `make model` | Murphi models of the stream protocol (outside CI, needs the Debian package rumur) |
 | `make one TEST=name` | One test, for example `unit_stream` or `top_target3` |
 
 `make ci` runs lint, test, elab, coverage, formal and mutants. The tools of
