@@ -67,7 +67,9 @@ Test command: `make ci`
 each step and their versions are listed in tools/README.rst. Top-level tests
 run from a random two-state start of the design. A test that fails and is
 listed in dv/tests/known_failures.txt is reported but does not fail the run;
-the list is empty at present.
+the list is empty at present. A full `make ci` from a clean clone took 36
+minutes on an 8-core machine, most of it in the target 4 run (about 13
+minutes of simulation and 8 of comparison).
 
 ## Measured results
 
