@@ -203,3 +203,13 @@ reasoning about the RTL, and are listed with their fixes.
      - medium
      - TICK below 2 is refused (section 15.3).
      - make test: apb_rules; remap unit test, register range checks
+   * - Flush step in the arming cycle of an attaching commit
+     - A flush of a stream whose step fell in the cycle in which a commit
+       attaching that stream armed saw the stream's old NE, took it as P and
+       completed at once. Section 17 takes the arm first, which gives P = B.
+     - low
+     - In the arming cycle the flush step uses the armed context of the
+       stream (NE = B, nothing held), so P = B.
+     - stream unit tests flush_meets_arm (arm two cycles before to two
+       cycles after the flush step, detaching and attaching); make test:
+       flush_meets_arm

@@ -172,6 +172,7 @@ module cpr_stream_context
   logic          any_held;
   logic          flush_attached;
   logic          flush_detaching;
+  logic          flush_arming;
   seq_t          held_limit;
   seq_t          new_flush_point;
   logic          new_flush_below;
@@ -193,12 +194,27 @@ module cpr_stream_context
   ) && (active_attached[event_index] || (armed && shadow_attached[event_index]));
   assign flush_detaching = armed && active_attached[event_index] && !shadow_attached[event_index];
   assign held_limit = any_held ? event_expected + seq_t'(top_offset) + 1'b1 : event_expected;
-  assign new_flush_point = (flush_detaching && seq_before(
-      held_limit, boundary
-  )) ? boundary : held_limit;
+
+  // An arm in the flush step's own cycle is taken first. The context of a
+  // stream that it attaches is still the old one here, so the step uses the
+  // armed context directly (NE = B, nothing held), and the flush ends at once.
+  assign flush_arming = arm_reset[event_index] && stream_in_range(event_stream);
+
+  always_comb begin
+    if (flush_arming) begin
+      new_flush_point = boundary;
+    end else if (flush_detaching && seq_before(held_limit, boundary)) begin
+      new_flush_point = boundary;
+    end else begin
+      new_flush_point = held_limit;
+    end
+  end
+
   // The held limit is past NE exactly when a position is held, which keeps the
   // adder off the path to flush_running
-  assign new_flush_below = any_held || (flush_detaching && seq_before(event_expected, boundary));
+  assign new_flush_below = !flush_arming && (any_held || (flush_detaching && seq_before(
+      event_expected, boundary
+  )));
   assign flush_refused = event_flush && (flush_running || !flush_attached);
 
   // A flush whose point is already reached completes in its own step

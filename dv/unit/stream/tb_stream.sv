@@ -547,7 +547,7 @@ module tb_stream;
     item             = new();
     item.kind        = EVENT_FLUSH;
     item.cycle       = cycle;
-    item.key         = 2 * cycle + 1;
+    item.key         = 2 * cycle + 3;
     item.stream      = stream;
     model.add(item);
     @(negedge clk);
@@ -556,8 +556,9 @@ module tb_stream;
     while (!flush.cmd_ack && (cycle - start < 20)) begin
       @(posedge clk);
       if (flush.cmd_ack) begin
-        item.refused = flush.cmd_error;
-        item.done    = 1'b1;
+        item.refused      = flush.cmd_error;
+        item.answer_point = dut.flush_point;
+        item.done         = 1'b1;
       end
     end
     if (!item.done) begin

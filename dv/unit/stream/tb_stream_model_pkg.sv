@@ -9,8 +9,9 @@ package tb_stream_model_pkg;
   // Ordered events
   // ---------------------------------------------------------------------------
   // Commits and releases are ordered by the cycle they are taken in. An arm or
-  // a retire sits before the requests taken in its pulse cycle, a flush after
-  // the requests taken in its command cycle.
+  // a retire sits before the requests taken in its pulse cycle. A flush takes
+  // its step two cycles after its command, where no request is taken, and an
+  // arm or retire of that same cycle comes first.
   typedef enum int {
     EVENT_COMMIT,
     EVENT_RELEASE,
@@ -42,6 +43,7 @@ package tb_stream_model_pkg;
     route_t         answer_route;
     epoch_t         answer_epoch;
     bit             refused;
+    seq_t           answer_point;
     seq_t           boundary;
     bit             rebase;
     route_t         routes[];
@@ -70,6 +72,7 @@ package tb_stream_model_pkg;
     bit          flush_running;
     int          flush_stream;
     seq_t        flush_point;
+    seq_t        last_flush_point;
 
     route_t      active[];
     route_t      shadow[];
@@ -128,6 +131,7 @@ package tb_stream_model_pkg;
       flush_running       = 0;
       flush_stream        = 0;
       flush_point         = '0;
+      last_flush_point    = '0;
       armed               = 0;
       boundary            = '0;
       epoch               = '0;
@@ -341,10 +345,15 @@ package tb_stream_model_pkg;
     // -------------------------------------------------------------------------
     // Event queue
     // -------------------------------------------------------------------------
+    function int rank(stream_event item);
+      return (item.kind == EVENT_FLUSH) ? 1 : 0;
+    endfunction
+
     function void add(stream_event item);
       int index;
       index = queue.size();
-      while ((index > 0) && (queue[index-1].key > item.key)) begin
+      while ((index > 0) && ((queue[index-1].key > item.key)
+             || ((queue[index-1].key == item.key) && (rank(queue[index-1]) > rank(item))))) begin
         index--;
       end
       queue.insert(index, item);
@@ -509,6 +518,11 @@ package tb_stream_model_pkg;
           && (serial(point, boundary) < 0)) begin
         point = boundary;
       end
+      if (item.answer_point != point) begin
+        fail($sformatf("cycle %0d flush stream %0d: point %0h, expected %0h", item.cycle, stream,
+                       item.answer_point, point));
+      end
+      last_flush_point = point;
       if (point == next_expected[stream]) begin
         flush_done_expected++;
       end else begin

@@ -745,6 +745,112 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Flush step around the arm of a commit
+  // ---------------------------------------------------------------------------
+  // The flush command goes out at cycle c and takes its step at c + 2. The arm
+  // pulse is placed at c + 2 + offset, so offset 0 puts both in one cycle.
+  task automatic flush_near_arm(int stream, int offset, seq_t requested, output bit refused,
+                                output seq_t armed_boundary);
+    fork
+      flush_command(stream, refused);
+      begin
+        wait_cycles(2 + offset);
+        arm_commit(requested, armed_boundary);
+      end
+    join
+  endtask
+
+  task automatic test_flush_meets_arm(bit attaching, int offset);
+    localparam int DETACHING = 44;
+    localparam int ATTACHING = 45;
+    localparam int OTHER = 46;
+    bit    refused;
+    bit    expect_refused;
+    int    stream;
+    int    result;
+    seq_t  armed_boundary;
+    seq_t  point;
+    seq_t  held_seq[3] = '{32'hE03, 32'hE05, 32'hE06};
+    string timing;
+    if (offset == 0) begin
+      timing = "same";
+    end else if (offset < 0) begin
+      timing = $sformatf("arm_before%0d", -offset);
+    end else begin
+      timing = $sformatf("arm_after%0d", offset);
+    end
+    start_test({"flush_meets_arm_", attaching ? "attaching_" : "detaching_", timing}, 1000, 4);
+    stream                   = attaching ? ATTACHING : DETACHING;
+    shadow_record[DETACHING] = make_route(DETACHING, 0);
+    shadow_record[OTHER]     = make_route(OTHER, 2);
+    commit_routes(32'hE00);
+
+    // Head at E02 with E03, E05 and E06 held
+    queue_commit(0, DETACHING, 32'hE00, 0);
+    queue_commit(1, DETACHING, 32'hE01, 0);
+    foreach (held_seq[index]) begin
+      queue_commit(index % NUM_PORTS, DETACHING, held_seq[index], 0);
+    end
+    queue_commit(3, OTHER, 32'hE00, 0);
+    wait_idle(1000);
+    if (model.next_expected[DETACHING] != 32'hE02) begin
+      fail("head of the detaching stream did not stop at its hole");
+    end
+
+    // Detach one stream and attach another with the flush step near the arm
+    shadow_record[DETACHING] = '0;
+    shadow_record[ATTACHING] = make_route(ATTACHING, 1);
+    flush_near_arm(stream, offset, 32'hE0C, refused, armed_boundary);
+    if (armed_boundary != 32'hE0C) begin
+      fail("boundary of the commit");
+    end
+    expect_refused = attaching && (offset > 0);
+    if (refused != expect_refused) begin
+      fail($sformatf("flush %s", refused ? "refused" : "accepted"));
+    end
+    wait_idle(1000);
+    wait_cycles(50);
+    wait_idle(1000);
+
+    // The model's flush point fixes where the head stops and what was filled
+    if (model.flush_running) begin
+      fail("flush still running");
+    end
+    if (attaching) begin
+      if (!expect_refused && (model.last_flush_point != armed_boundary)) begin
+        fail($sformatf("model flush point %0h, expected the boundary", model.last_flush_point));
+      end
+      if (model.next_expected[ATTACHING] != armed_boundary) begin
+        fail("attached stream does not start at the boundary");
+      end
+      commit_now(1, ATTACHING, armed_boundary, result);
+      expect_result(result, COMMIT_HELD, "first position of the attached stream");
+      commit_now(2, ATTACHING, armed_boundary + 1'b1, result);
+      expect_result(result, COMMIT_HELD, "second position of the attached stream");
+      wait_head(ATTACHING, armed_boundary + 32'd2, 500);
+      wait_idle(1000);
+      expect_stream(ATTACHING, 2, 0);
+      expect_stream(DETACHING, 2, 0);
+    end else begin
+      point = (offset > 0) ? 32'hE07 : armed_boundary;
+      if (model.last_flush_point != point) begin
+        fail($sformatf("model flush point %0h, expected %0h", model.last_flush_point, point));
+      end
+      if (model.next_expected[DETACHING] != point) begin
+        fail($sformatf("detaching head at %0h after the flush, expected %0h",
+                       model.next_expected[DETACHING], point));
+      end
+      expect_stream(DETACHING, 2 + $size(held_seq), int'(point - 32'hE02) - $size(held_seq));
+    end
+    expect_stream(OTHER, 1, 0);
+    if (pulses_flush_done != (expect_refused ? 0 : 1)) begin
+      fail($sformatf("%0d flush done pulses", pulses_flush_done));
+    end
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // A boundary inside the window with a route switch
   // ---------------------------------------------------------------------------
   task automatic test_boundary_switch();
@@ -1152,6 +1258,10 @@
     test_lost_packet();
     test_flush_traffic();
     test_flush_detached();
+    for (int offset = -2; offset <= 2; offset++) begin
+      test_flush_meets_arm(1'b0, offset);
+      test_flush_meets_arm(1'b1, offset);
+    end
     test_boundary_switch();
     test_back_to_back();
     test_event_rate();
