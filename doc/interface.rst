@@ -142,6 +142,14 @@ The outputs keep these rules:
 - Packets may follow back to back, the next header in the cycle after tlast.
 - While tvalid is low, tdata keeps its last value.
 
+An output loses no cycle to its own pipeline under backpressure. In every
+cycle in which tready is high and some packet for the output has been
+releasable for at least 16 cycles, the output moves a beat, whatever the
+pattern of tready, including the cycles between one packet's tlast and the
+next header. The 16 cycles cover the pick, the header rewrite and the wait
+of the first payload read for its bank. The first header after an idle
+output is bounded by target 2 (section 18) instead.
+
 3.4 APB4 slave
 --------------
 

@@ -62,21 +62,38 @@ def payload_crc(seed, size_code):
     return _crc_cache[key]
 
 
-def _crc_job(key):
-    return key, zlib.crc32(payload_bytes(*key)) & MASK32
-
-
-def precompute_crcs(keys, workers=None):
-    """Payload CRCs of many packets, in parallel when there are many."""
+def precompute_crcs(keys):
+    """Payload CRCs of many packets, in bulk when numpy is present."""
     keys = [key for key in set(keys) if key not in _crc_cache]
-    if len(keys) < 4000:
+    try:
+        import numpy
+    except ImportError:
+        numpy = None
+    if numpy is None or len(keys) < 256:
         for key in keys:
             payload_crc(*key)
         return
-    import multiprocessing
-    with multiprocessing.Pool(workers) as pool:
-        for key, value in pool.imap_unordered(_crc_job, keys, chunksize=512):
-            _crc_cache[key] = value
+    seeds_of_size = {}
+    for seed, size_code in keys:
+        seeds_of_size.setdefault(size_code, []).append(seed)
+    for size_code, seeds in seeds_of_size.items():
+        # payload_word over a block of packets at once, in wrapping uint32
+        count = SIZE_BYTES[size_code] // 4
+        steps = numpy.arange(count, dtype=numpy.uint32) * numpy.uint32(0x85EBCA77)
+        for start in range(0, len(seeds), 4096):
+            block = seeds[start:start + 4096]
+            bases = numpy.array([seed & MASK32 for seed in block], dtype=numpy.uint32)
+            x = (bases * numpy.uint32(0x9E3779B1) + numpy.uint32(0x165667B1))[:, None] + steps
+            x ^= x >> 15
+            x *= numpy.uint32(0x2C1B3C6D)
+            x ^= x >> 12
+            x *= numpy.uint32(0x297A2D39)
+            x ^= x >> 15
+            data = memoryview(x.astype("<u4", copy=False).tobytes())
+            length = 4 * count
+            for index, seed in enumerate(block):
+                row = data[index * length:(index + 1) * length]
+                _crc_cache[(seed, size_code)] = zlib.crc32(row) & MASK32
 
 
 def fill_crc(size_code):
@@ -157,6 +174,10 @@ class InputPacket:
     size_code: int
     version: int
     line: int
+    # Reserved bits of header bytes 1 to 3 (byte 1 in bits 23:16)
+    reserved: int = 0
+    # tkeep bit cleared on the header beat
+    header_keep: int = None
     # Filled from the observed log
     header_cycle: int = None
     last_cycle: int = None
@@ -170,7 +191,7 @@ class InputPacket:
 
     @property
     def framing_fault(self):
-        return self.err in ("truncate", "oversize", "keep")
+        return self.err in ("truncate", "oversize", "keep") or self.header_keep is not None
 
     def crc(self):
         return payload_crc(self.seed, self.size_code)
@@ -190,6 +211,33 @@ COMMAND_ARGS = {
 }
 
 ERR_KINDS = ("checksum", "version", "size", "truncate", "oversize", "keep", "fillbit")
+ERR_WITH_ARG = {"truncate": 1024, "oversize": 1024, "keep": 1024}
+PACKET_FIELDS = ("src", "grp", "seq", "flags", "seed", "err", "hkeep", "rsv")
+RESERVED_MASK = 0xF0C0FC
+
+
+def check_pace(mode):
+    """pace full | rate:GBPS | gaps:PCT:SEED"""
+    parts = mode.split(":")
+    if parts == ["full"]:
+        return True
+    if parts[0] == "rate" and len(parts) == 2:
+        return re.fullmatch(r"\d+(\.\d{0,3})?", parts[1]) is not None and float(parts[1]) > 0
+    if parts[0] == "gaps" and len(parts) == 3:
+        return parts[1].isdigit() and int(parts[1]) < 100 and parts[2] != ""
+    return False
+
+
+def check_ready(mode):
+    """ready on | off | random:PCT:SEED | pattern:BITS"""
+    parts = mode.split(":")
+    if parts in (["on"], ["off"]):
+        return True
+    if parts[0] == "random" and len(parts) == 3:
+        return parts[1].isdigit() and int(parts[1]) <= 100 and parts[2] != ""
+    if parts[0] == "pattern" and len(parts) == 2:
+        return re.fullmatch(r"[01]{1,32}", parts[1]) is not None
+    return False
 
 
 def parse_int(text):
@@ -220,6 +268,10 @@ def parse_stimulus(path):
             if len(args) != COMMAND_ARGS[kind]:
                 raise StimulusError(f"line {number}: {kind} takes {COMMAND_ARGS[kind]} arguments")
             command = Command(time, kind, args, options, number, text)
+            if kind == "pace" and not check_pace(args[1]):
+                raise StimulusError(f"line {number}: bad pace {args[1]}")
+            if kind == "ready" and not check_ready(args[1]):
+                raise StimulusError(f"line {number}: bad ready mode {args[1]}")
             commands.append(command)
             if kind == "apb_write" and int(args[0], 16) == 0x004:
                 strobe = int(options.get("strb", "f"), 16)
@@ -236,10 +288,25 @@ def parse_stimulus(path):
                     err, _, arg = options["err"].partition(":")
                     if err not in ERR_KINDS:
                         raise StimulusError(f"line {number}: unknown err kind {err}")
-                    err_arg = int(arg) if arg else 0
+                    if (err in ERR_WITH_ARG) != bool(arg):
+                        raise StimulusError(f"line {number}: err={options['err']} has the wrong "
+                                            "number of arguments")
+                    err_arg = parse_int(arg) if arg else 0
+                    if err_arg > ERR_WITH_ARG.get(err, 0):
+                        raise StimulusError(f"line {number}: err={options['err']} out of range")
+                for key in options:
+                    if key not in PACKET_FIELDS:
+                        raise StimulusError(f"line {number}: unknown packet field {key}=")
                 for key in ("src", "grp", "seq", "flags", "seed"):
                     if key not in options:
                         raise StimulusError(f"line {number}: pkt without {key}=")
+                header_keep = parse_int(options["hkeep"]) if "hkeep" in options else None
+                if header_keep is not None and not 0 <= header_keep <= 31:
+                    raise StimulusError(f"line {number}: hkeep={options['hkeep']} out of range")
+                reserved = parse_int(options.get("rsv", "0"))
+                if reserved & ~RESERVED_MASK:
+                    raise StimulusError(f"line {number}: rsv={options['rsv']} sets bits outside "
+                                        f"{RESERVED_MASK:06x}")
                 size_code = run_value & 0x3
                 if size_code == 3:
                     size_code = 2
@@ -248,7 +315,8 @@ def parse_stimulus(path):
                     group=parse_int(options["grp"]), seq=parse_int(options["seq"]) & MASK32,
                     flags=parse_int(options["flags"]) & 0x7F, seed=parse_int(options["seed"]),
                     err=err, err_arg=err_arg, time=time, size_code=size_code,
-                    version=(run_value >> 8) & 0xFF, line=number)
+                    version=(run_value >> 8) & 0xFF, line=number, reserved=reserved,
+                    header_keep=header_keep)
                 packets.append(packet)
                 command.options["index"] = packet.index
     return commands, packets
@@ -268,33 +336,16 @@ class OutputPacket:
     line: int
     cut: bool = False   # ended by a reset before its last beat
 
-    @property
-    def seq(self):
-        return int.from_bytes(self.header[4:8], "big")
-
-    @property
-    def fill(self):
-        return self.header[8] & 1
-
-    @property
-    def user_flags(self):
-        return self.header[8] >> 1
-
-    @property
-    def source(self):
-        return self.header[1] & 0x0F
-
-    @property
-    def group(self):
-        return self.header[2] & 0x3F
-
-    @property
-    def epoch(self):
-        return int.from_bytes(self.header[14:16], "big")
-
-    @property
-    def dest(self):
-        return int.from_bytes(self.header[12:14], "big")
+    def __post_init__(self):
+        # Header fields, read often by the model
+        header = self.header
+        self.seq = int.from_bytes(header[4:8], "big")
+        self.fill = header[8] & 1
+        self.user_flags = header[8] >> 1
+        self.source = header[1] & 0x0F
+        self.group = header[2] & 0x3F
+        self.epoch = int.from_bytes(header[14:16], "big")
+        self.dest = int.from_bytes(header[12:14], "big")
 
     def name(self):
         return (f"output {self.port} packet at cycle {self.first} (log line {self.line}, "
@@ -334,7 +385,7 @@ def parse_log(path):
             try:
                 kind = words[0]
                 if kind == "in" and len(words) == 5:
-                    port, index, header, last = (int(w) for w in words[1:])
+                    port, index, header, last = map(int, words[1:])
                     if index in log.inputs:
                         log.unparsed.append((number, raw.rstrip(), "input packet logged twice"))
                     log.inputs[index] = (port, header, last, number)

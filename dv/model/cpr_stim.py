@@ -42,6 +42,13 @@ SIZE_BYTES   = {0: 256, 1: 512, 2: 1024}
 SEQ_MASK     = 0xFFFFFFFF
 CYCLE_HZ     = 64e6
 
+# Gap percentages of the sources: loads keep 10 Gb/s, directed runs vary them
+LOAD_GAPS     = 15
+DIRECTED_GAPS = (10, 20, 30, 40)
+
+# Reserved bits of header bytes 1 to 3, byte 1 in bits 23:16
+RESERVED_MASK = 0xF0C0FC
+
 # Cycles reserved after reset for the table clear, the table writes and the
 # first commit. Traffic starts after it.
 SETUP_CYCLES = 3000
@@ -94,7 +101,8 @@ class Stimulus:
     def read(self, time, address):
         self.add(time, f"apb_read {address:04x}")
 
-    def packet(self, time, port, source, group, seq, flags=None, err=None, seed=None):
+    def packet(self, time, port, source, group, seq, flags=None, err=None, seed=None,
+               hkeep=None, rsv=0):
         if flags is None:
             flags = self.random.randrange(128)
         if seed is None:
@@ -104,11 +112,19 @@ class Stimulus:
                 f"flags={flags} seed={seed}")
         if err:
             text += f" err={err}"
+        if hkeep is not None:
+            text += f" hkeep={hkeep}"
+        if rsv:
+            text += f" rsv={rsv:#08x}"
         self.add(time, text)
         self.packets += 1
 
     def pace(self, time, port, mode):
         self.add(time, f"pace {port} {mode}")
+
+    def gaps(self, time, port, percent):
+        """Random mid-packet gaps of one input, seeded from the scenario."""
+        self.pace(time, port, f"gaps:{percent}:{self.random.randrange(1, 1 << 32)}")
 
     def ready(self, time, port, mode):
         self.add(time, f"ready {port} {mode}")
@@ -174,6 +190,14 @@ def settle(stim, time):
     stim.read(time, REG_STATION_SEQ)
 
 
+def full_pace(stim, time, gaps=DIRECTED_GAPS):
+    """Every input at full speed, with mid-packet gaps of its own rate."""
+    for port in range(4):
+        stim.pace(time, port, "full")
+        if gaps[port]:
+            stim.gaps(time, port, gaps[port])
+
+
 def window_order(rng, count, block=4):
     """Sequence offsets 0..count-1, shuffled within blocks (displacement < block)."""
     order = []
@@ -194,6 +218,7 @@ def scenario_smoke(seed=1):
     routes = [(port, 0, port, (port + 1) % 4, 0x0A00 + port) for port in range(4)]
     attach(stim, 0, routes, boundary)
     settle(stim, SETUP_CYCLES - 100)
+    full_pace(stim, SETUP_CYCLES - 20)
     for port in range(4):
         stim.packet(SETUP_CYCLES, port, port, 0, boundary)
     stim.counters(SETUP_CYCLES + 2000)
@@ -223,6 +248,8 @@ class Planned:
         self.err = None
         self.flags = None
         self.seed = None
+        self.hkeep = None
+        self.rsv = 0
         self.keep = True
 
 
@@ -247,27 +274,33 @@ def plan_load(stim, start, slices, base, groups=16, size=2, gbps=10.0, ports=ran
     return plan
 
 
-def emit(stim, plan, gbps=10.0, pace=True):
+def emit(stim, plan, gbps=10.0, pace=True, gaps=LOAD_GAPS):
     """The rate comes from the start times: each input runs full speed, and a
-    packet waits for its time. The start times carry the fraction of a cycle."""
+    packet waits for its time. The start times carry the fraction of a cycle.
+    A source slowed by its gaps catches up at full speed afterwards."""
     ports = sorted({p.port for p in plan})
     if pace and plan:
         start = min(p.time for p in plan)
         for port in ports:
             stim.pace(start - 10, port, "full")
+            percent = gaps.get(port, 0) if isinstance(gaps, dict) else gaps
+            if percent:
+                stim.gaps(start - 10, port, percent)
     end = 0
     for item in plan:
         if item.keep:
             stim.packet(item.time, item.port, item.source, item.group, item.seq,
-                        flags=item.flags, err=item.err, seed=item.seed)
+                        flags=item.flags, err=item.err, seed=item.seed, hkeep=item.hkeep,
+                        rsv=item.rsv)
             end = max(end, item.time)
     return int(end) + 1
 
 
-def load_traffic(stim, start, count, size=2, boundary=0, streams_per_input=16, gbps=10.0):
+def load_traffic(stim, start, count, size=2, boundary=0, streams_per_input=16, gbps=10.0,
+                 gaps=LOAD_GAPS):
     plan = plan_load(stim, start, count // streams_per_input, boundary, streams_per_input,
                      size, gbps)
-    return emit(stim, plan, gbps), boundary + count // streams_per_input
+    return emit(stim, plan, gbps, gaps=gaps), boundary + count // streams_per_input
 
 
 def scenario_target1(seed=11, count=20000, name="target1"):
@@ -278,7 +311,7 @@ def scenario_target1(seed=11, count=20000, name="target1"):
     boundary = 0x00010000
     attach(stim, 0, load_routes(), boundary)
     settle(stim, SETUP_CYCLES - 100)
-    end, _ = load_traffic(stim, SETUP_CYCLES, count, boundary=boundary)
+    end, _ = load_traffic(stim, SETUP_CYCLES, count, boundary=boundary, gaps=0)
     stim.counters(end + 3000)
     stim.read(end + 3000, REG_STATUS)
     stim.end(end + 3100)
@@ -406,8 +439,7 @@ def scenario_corner_wrap(seed=41):
     stream = (0, 0, 0, 0, 0x4000)
     driver = (1, 0, 1, 1, 0x4001)
     start = start_run(stim, [stream, driver], boundary, lag=4, jump=4, timeout=5)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 150
     holes = {0xFFFFFFFE, 0xFFFFFFFF, 0x0, 0x1}
     for index in range(24):
@@ -461,8 +493,7 @@ def scenario_corner_fill_then_packet(seed=43):
     routes = [(0, group, group, group % 2, 0x4100 + group) for group in range(8)]
     routes.append((1, 0, 20, 2, 0x4120))
     start = start_run(stim, routes, boundary, lag=4, jump=4, timeout=timeout)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 400
     hole = boundary + 3
     time = start
@@ -489,8 +520,7 @@ def scenario_corner_duplicate_held(seed=44):
     boundary = 0x500
     start = start_run(stim, [(0, 0, 0, 0, 0x4200), (1, 0, 1, 1, 0x4201)], boundary,
                       lag=4, jump=4, timeout=100)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 300
     hole = boundary + 2
     for index in range(8):
@@ -545,15 +575,16 @@ def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
     return stim
 
 
-def scenario_review_r5_stall(seed=69, per_input=4800, stall=50000):
+def scenario_review_r5_stall(seed=69, per_input=4800, stall=50000, gaps=0,
+                             name="review_r5_stall"):
     """The stalled output of corner_stall must recover to no drops once it
     has caught up, with the caps at their reset values."""
-    stim = Stimulus("review_r5_stall", seed, f"Output 3 not ready for {stall} cycles under "
+    stim = Stimulus(name, seed, f"Output 3 not ready for {stall} cycles under "
                     "load; its streams must recover to no drops.")
     boundary = 0x38000
     start = start_run(stim, load_routes(), boundary, lag=8, jump=8, admit=64)
     plan = plan_load(stim, start, per_input // 16, boundary)
-    end = emit(stim, plan)
+    end = emit(stim, plan, gaps=gaps)
     stim.ready(start + 20000, 3, "off")
     stim.ready(start + 20000 + stall, 3, "on")
     # Recovered: no drop at output 3 over the last fifth of the load
@@ -561,6 +592,12 @@ def scenario_review_r5_stall(seed=69, per_input=4800, stall=50000):
     stim.comment(f"check: output 3 recovered from cycle {recover}", 0)
     finish(stim, end + 20000)
     return stim
+
+
+def scenario_review_r5_stall_gaps(seed=69):
+    # Recovery is timed from exact pacing in review_r5_stall, so the
+    # jittered arrivals get a test of their own
+    return scenario_review_r5_stall(seed, gaps=LOAD_GAPS, name="review_r5_stall_gaps")
 
 
 def scenario_malformed_mix(seed=46, per_input=800):
@@ -574,8 +611,182 @@ def scenario_malformed_mix(seed=46, per_input=800):
     for item in plan:
         if stim.random.random() < 0.05:
             item.err = stim.random.choice(kinds)
+        if stim.random.random() < 0.02:
+            item.hkeep = stim.random.randrange(32)
+        if stim.random.random() < 0.2:
+            item.rsv = stim.random.randrange(1 << 24) & RESERVED_MASK
     end = emit(stim, plan)
     finish(stim, end + 20000)
+    return stim
+
+
+def scenario_header_faults(seed=55):
+    stim = Stimulus("header_faults", seed, "Partial tkeep on header beats, judged after the "
+                    "header checks and the lookup, and reserved header bits set.")
+    boundary = 0x1200
+    streams = [(0, group, group, group, 0x4A00 + group) for group in range(4)]
+    driver = (1, 0, 8, 1, 0x4A08)
+    start = start_run(stim, streams + [driver], boundary, lag=4, jump=4, timeout=10)
+    full_pace(stim, start - 20)
+    gap = 400
+    slices = 24
+    # Faulty packets by slice index and stream: (err, hkeep)
+    faults = {
+        (2, 0): (None, 0),
+        (3, 1): ("checksum", 31),
+        (5, 2): (None, 7),
+        (6, 3): ("version", 12),
+        (7, 0): ("truncate:0", 3),
+        (8, 1): ("keep:4", 20),
+        (9, 2): ("oversize:2", 9),
+        (10, 3): ("size", 1),
+        (11, 0): ("fillbit", 30),
+    }
+
+    def reserved():
+        return stim.random.randrange(1 << 24) & RESERVED_MASK
+
+    for index in range(slices):
+        seq = boundary + index
+        time = start + index * gap
+        # The driver moves G; its header at slice 13 passes with a partial tkeep
+        stim.packet(time, 1, driver[0], driver[1], seq, rsv=reserved(),
+                    hkeep=5 if index == 13 else None)
+        for number, (source, group, _, _, _) in enumerate(streams):
+            err, hkeep = faults.get((index, number), (None, None))
+            stim.packet(time + 40 + 60 * number, 2 + number % 2, source, group, seq, err=err,
+                        hkeep=hkeep, rsv=reserved())
+        if index == 4:
+            # Unrouted, then a sequence error, each with a partial tkeep
+            stim.packet(time + 300, 0, 2, 0, seq, hkeep=2, rsv=reserved())
+            stim.packet(time + 340, 0, 0, 1, seq + 4 + 2, hkeep=17, rsv=reserved())
+        if index == 9:
+            # Duplicate of a packet held behind the hole of slice 7
+            stim.packet(time + 300, 0, 0, 0, boundary + 8, hkeep=11, rsv=reserved())
+        if index == 12:
+            # Late, released long ago
+            stim.packet(time + 300, 0, 0, 2, boundary + 1, hkeep=6, rsv=reserved())
+    # Every reserved bit set on packets of every stream
+    time = start + slices * gap
+    for number, (source, group, _, _, _) in enumerate(streams):
+        stim.packet(time, 2 + number % 2, source, group, boundary + slices, rsv=RESERVED_MASK)
+    stim.packet(time, 1, driver[0], driver[1], boundary + slices, rsv=RESERVED_MASK)
+    for index in range(slices + 1, slices + 8):
+        stim.packet(start + index * gap, 1, driver[0], driver[1], boundary + index)
+    finish(stim, start + (slices + 8) * gap + 3000)
+    return stim
+
+
+def scenario_throughput(seed=73, phases=(("110", 30), ("1" * 31 + "0", 30)), burst=3,
+                        sizes=(0, 1, 2)):
+    """Per payload size, in its own reset period and on its own output: twelve
+    streams of two inputs, all routed to that output, whose tready follows a
+    fixed pattern in each phase. A burst of a few slices builds a backlog, and
+    the inputs then run a little faster than the output can send, so
+    releasable packets wait for it until the last one. The window (16), the
+    stream cap, the output cap (raised to 256) and the 256 slots are never
+    reached."""
+    stim = Stimulus("throughput", seed, "Output throughput with tready patterns "
+                    + " and ".join(pattern for pattern, _ in phases)
+                    + " and backlogged streams, at each payload size.")
+    time = 0
+    for number, size in enumerate(sizes):
+        output = number % 4
+        if number > 0:
+            stim.add(time, "reset 8")
+            time += 8
+        stim.comment(f"Payload {SIZE_BYTES[size]} bytes on output {output}")
+        boundary = 0x2400 + 0x100 * number
+        routes = [(source, group, source * 6 + group, output, 0x4B00 + source * 6 + group)
+                  for source in range(2) for group in range(6)]
+        start = start_run(stim, routes, boundary, time, size=size, lag=4, jump=4, timeout=100,
+                          output_cap=256)
+        full_pace(stim, start - 20, gaps=(10, 10, 0, 0))
+        beats = 1 + SIZE_BYTES[size] // 32
+        slice_time = float(start)
+        index = 0
+        for pattern, slices in phases:
+            share = pattern.count("1") / len(pattern)
+            stim.ready(int(slice_time) - 50 if index == 0 else int(slice_time), output,
+                       f"pattern:{pattern}")
+            # Both inputs together bring 1.1 times the beats the output can take
+            slice_cycles = 12 * beats / (share * 1.1)
+            for _ in range(slices):
+                for source in range(2):
+                    order = list(range(6))
+                    stim.random.shuffle(order)
+                    for group in order:
+                        stim.packet(slice_time, source, source, group, boundary + index)
+                index += 1
+                if index > burst:
+                    slice_time += slice_cycles
+        backlog_from = int(start + 4 * beats + 200)
+        stim.comment(f"check: output {output} backlogged from cycle {backlog_from} until its "
+                     "last packet", start)
+        time = int(slice_time + 12 * beats * index + 3000)
+        stim.counters(time)
+        time += 100
+    stim.end(time)
+    return stim
+
+
+def scenario_flush_meets_arm(seed=74, offsets=range(-14, 15)):
+    """Stream 0 is detached by one commit and attached again by the next, and
+    a flush of stream 0 is written a few cycles before or after each commit
+    command, one offset per repetition. A command completes only when it has
+    been accepted or refused, so the APB master issues the two writes back to
+    back where the offset is shorter than that. Stream 0 has a hole below
+    each detaching boundary, so the flush has fills to send."""
+    stim = Stimulus("flush_meets_arm", seed, "Flush of a stream written around the arming of "
+                    "a commit that detaches it, then of one that attaches it.")
+    boundary = 0x2800
+    flushed = (0, 0, 0, 0, 0x4C00)
+    neighbour = (0, 1, 1, 0, 0x4C01)
+    driver = (1, 0, 8, 1, 0x4C08)
+    start = start_run(stim, [flushed, neighbour, driver], boundary, lag=4, jump=4, timeout=10)
+    full_pace(stim, start - 20)
+    gap = 120
+    half = 2000
+    holes = set()
+    commits = []
+    time = start + 2000
+    for offset in offsets:
+        for attach in (False, True):
+            commits.append((time, attach, offset))
+            time += half
+    slices = (time - start) // gap + 12
+
+    def seq_at(moment):
+        return boundary + max(0, (moment - start) // gap)
+
+    # A hole of stream 0 two slices before each detaching commit
+    for moment, attach, _ in commits:
+        if not attach:
+            holes.add(seq_at(moment) - 2)
+    for index in range(slices):
+        seq = boundary + index
+        moment = start + index * gap
+        stim.packet(moment, 1, driver[0], driver[1], seq)
+        stim.packet(moment + 30, 0, neighbour[0], neighbour[1], seq)
+        if seq not in holes:
+            stim.packet(moment + 60, 2, flushed[0], flushed[1], seq)
+    index = table_index(flushed[0], flushed[1])
+    for moment, attach, offset in commits:
+        word = entry_word(flushed[2], flushed[3], flushed[4]) if attach else 0
+        stim.comment(f"{'attach' if attach else 'detach'} stream 0, flush at commit "
+                     f"{offset:+d} cycles", moment - 300)
+        stim.write(moment - 300, REG_SHADOW + 4 * index, word)
+        stim.write(moment - 200, REG_BOUNDARY, seq_at(moment) + 2)
+        if offset < 0:
+            stim.flush(moment + offset, 0)
+        stim.write(moment, REG_COMMAND, COMMAND_COMMIT)
+        if offset >= 0:
+            stim.flush(moment + offset, 0)
+        stim.read(moment + 20, REG_STATUS)
+        stim.read(moment + 20, REG_ARMED_BOUNDARY)
+        for poll in (600, 1200, half - 400):
+            stim.read(moment + poll, REG_STATUS)
+    finish(stim, start + slices * gap + 3000)
     return stim
 
 
@@ -600,8 +811,7 @@ def scenario_caps(seed=48):
               (1, 0, 3, 1, 0x4403)]
     start = start_run(stim, routes, boundary, lag=4, jump=4, timeout=40, admit=300,
                       stream_cap=2, output_cap=3)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 500
     for index in range(20):
         seq = boundary + index
@@ -627,8 +837,7 @@ def scenario_output_disable(seed=49):
     routes = [(0, group, group, 2, 0x4500 + group) for group in range(4)]
     routes.append((1, 0, 8, 0, 0x4510))
     start = start_run(stim, routes, boundary, lag=4, jump=4, timeout=20)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 400
     count = 40
     for index in range(count):
@@ -666,6 +875,8 @@ def scenario_reset_midtraffic(seed=50):
     emit(stim, plan)
     stim.add(reset_at, "reset 20")
     first = reset_at + 20
+    # Setup phase in the last reset cycle, access phase in the first cycle after
+    stim.read(first - 1, REG_STATUS)
     stim.read(first, REG_STATUS)
     stim.read(first, REG_SHADOW + 4 * 5)
     stim.read(first, REG_STATUS)
@@ -742,7 +953,7 @@ def scenario_truncated_slot(seed=53):
     start = start_run(stim, routes, boundary, lag=16, jump=16, timeout=1000)
     for port in range(4):
         stim.ready(start - 50, port, "off")
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     # 17 streams x 15 positions hold 255 slots
     time = start
     held = 0
@@ -889,8 +1100,7 @@ def scenario_review_r2(seed=62):
                     "source it attaches; B lies past that packet.")
     boundary = 0x1500
     start = start_run(stim, [(0, 0, 0, 0, 0x5000)], boundary, lag=4, jump=4, timeout=10)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 300
     for index in range(10):
         stim.packet(start + index * gap, 0, 0, 0, boundary + index)
@@ -914,8 +1124,7 @@ def scenario_review_r3(seed=63):
     boundary = 0x1600
     start = start_run(stim, [(0, 0, 0, 0, 0x5100), (1, 0, 1, 1, 0x5101)], boundary,
                       lag=4, jump=4, timeout=1000)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 100
     slices = 800
     hole = boundary + 5
@@ -983,7 +1192,9 @@ def scenario_load_small(seed=56, size=0, gbps=10.0, per_input=4000, name="load_2
     boundary = 0x50000 + size * 0x10000
     start = start_run(stim, load_routes(), boundary, size=size, lag=8, jump=8)
     plan = plan_load(stim, start, per_input // 16, boundary, size=size, gbps=gbps)
-    end = emit(stim, plan)
+    # Back to back leaves no time to catch up, so only input 3 gets gaps there
+    full = packet_cycles(size, gbps) <= 1 + SIZE_BYTES[size] // 32
+    end = emit(stim, plan, gaps={3: 3} if full else LOAD_GAPS)
     finish(stim, end + 3000)
     return stim
 
@@ -996,8 +1207,7 @@ def scenario_tick(seed=57):
     timeout = 20
     routes = [(0, 0, 0, 0, 0x5200), (0, 1, 1, 0, 0x5201), (1, 0, 2, 1, 0x5202)]
     start = start_run(stim, routes, boundary, lag=4, jump=4, timeout=timeout, tick=tick)
-    for port in range(4):
-        stim.pace(start - 20, port, "full")
+    full_pace(stim, start - 20)
     gap = 300
     hole = boundary + 3
     due = None
@@ -1029,7 +1239,7 @@ def scenario_target4(seed=71, commits=1000, flushes=200, name="target4"):
     period = 12000
     slices = (commits * period) // 864 + 12
     plan = plan_load(stim, start, slices, boundary)
-    end = emit(stim, plan)
+    end = emit(stim, plan, gaps=0)
     times = sorted(p.time for p in plan)
     seqs = []
     best = 0
@@ -1118,7 +1328,11 @@ SCENARIOS = {
     "corner_duplicate_held": scenario_corner_duplicate_held,
     "corner_stall": scenario_corner_stall,
     "review_r5_stall": scenario_review_r5_stall,
+    "review_r5_stall_gaps": scenario_review_r5_stall_gaps,
     "malformed_mix": scenario_malformed_mix,
+    "header_faults": scenario_header_faults,
+    "throughput": scenario_throughput,
+    "flush_meets_arm": scenario_flush_meets_arm,
     "admission": scenario_admission,
     "caps": scenario_caps,
     "output_disable": scenario_output_disable,

@@ -50,6 +50,28 @@ module cpr_axis_check #(
       end
     end
 
+    // The sink drives tready inverted up to the falling edge and final after
+    // it, so outputs sampled at both points differ only through a path from
+    // tready
+    logic         middle_reset;
+    logic         middle_valid;
+    logic [255:0] middle_data;
+    logic [ 31:0] middle_keep;
+    logic         middle_last;
+
+    always @(negedge clk) begin
+      middle_reset <= rst_n;
+      middle_valid <= tvalid;
+      middle_data  <= tdata;
+      middle_keep  <= tkeep;
+      middle_last  <= tlast;
+    end
+
+    a_ready_independent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      middle_reset |-> tvalid === middle_valid && tdata === middle_data &&
+      tkeep === middle_keep && tlast === middle_last);
+
     a_reset_idle :
     assert property (@(posedge clk) !rst_n |-> !tvalid);
 

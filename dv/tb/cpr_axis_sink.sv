@@ -7,13 +7,15 @@ module cpr_axis_sink
 #(
     parameter int PORT = 0
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input int                 cycle,
-    input ready_mode_e        ready_mode,
-    input int                 ready_percent,
-    input logic        [31:0] ready_seed,
-    input logic               ready_load,
+    input logic                           clk,
+    input logic                           rst_n,
+    input int                             cycle,
+    input ready_mode_e                    ready_mode,
+    input int                             ready_percent,
+    input logic        [            31:0] ready_seed,
+    input logic        [PATTERN_BITS-1:0] ready_pattern,
+    input int                             ready_length,
+    input logic                           ready_load,
 
     input  logic         tvalid,
     output logic         tready,
@@ -33,6 +35,13 @@ module cpr_axis_sink
   int           expected_beats;
   logic  [31:0] crc;
   logic  [31:0] random_state;
+  int           pattern_phase;
+  logic         ready_final;
+  logic         middle_reset;
+  logic         middle_valid;
+  beat_t        middle_data;
+  logic  [31:0] middle_keep;
+  logic         middle_last;
   bit           stalled;
   beat_t        stalled_data;
   logic  [31:0] stalled_keep;
@@ -46,6 +55,13 @@ module cpr_axis_sink
     expected_beats   = 0;
     crc              = '0;
     random_state     = 32'h1;
+    pattern_phase    = 0;
+    ready_final      = 1'b0;
+    middle_reset     = 1'b0;
+    middle_valid     = 1'b0;
+    middle_data      = '0;
+    middle_keep      = '0;
+    middle_last      = 1'b0;
     stalled          = 0;
     stalled_data     = '0;
     stalled_keep     = '0;
@@ -83,6 +99,15 @@ module cpr_axis_sink
       if (in_packet) close_packet(-1);
       stalled = 0;
     end else begin
+
+      // tready was the opposite of its final value in the first half of the
+      // cycle, so any change here is a path from tready to the outputs
+      if (middle_reset === 1'b1 && tvalid !== middle_valid) begin
+        violation(cycle, $sformatf("output %0d: tvalid follows tready within the cycle", PORT));
+      end else if (middle_reset === 1'b1 && (tdata !== middle_data || tkeep !== middle_keep ||
+                                             tlast !== middle_last)) begin
+        violation(cycle, $sformatf("output %0d: beat follows tready within the cycle", PORT));
+      end
 
       // Stall and packet continuity
       if (stalled && tvalid !== 1'b1) begin
@@ -141,20 +166,40 @@ module cpr_axis_sink
       stalled_last = tlast;
     end
 
-    // Next tready
-    if (ready_load) random_state = random_seed(ready_seed);
+    // Next tready, driven inverted until the falling edge
+    if (ready_load) begin
+      random_state  = random_seed(ready_seed);
+      pattern_phase = 0;
+    end
     case (ready_mode)
-      READY_OFF: tready <= 1'b0;
+      READY_OFF: ready_final = 1'b0;
       READY_RANDOM: begin
         random_state = next_random(random_state);
-        tready <= (random_state % 100) < 32'(ready_percent);
+        ready_final  = (random_state % 100) < 32'(ready_percent);
       end
-      default:   tready <= 1'b1;
+      READY_PATTERN: begin
+        ready_final   = ready_pattern[pattern_phase];
+        pattern_phase = (pattern_phase + 1 < ready_length) ? pattern_phase + 1 : 0;
+      end
+      default: ready_final = 1'b1;
     endcase
+    tready <= !ready_final;
 
     handshake <= moved;
     busy      <= in_packet || (tvalid === 1'b1);
   end
   /* verilator lint_on BLKSEQ */
+
+  // ---------------------------------------------------------------------------
+  // Falling edge: outputs under the inverted tready, then the final tready
+  // ---------------------------------------------------------------------------
+  always @(negedge clk) begin
+    middle_reset <= rst_n;
+    middle_valid <= tvalid;
+    middle_data  <= tdata;
+    middle_keep  <= tkeep;
+    middle_last  <= tlast;
+    tready       <= ready_final;
+  end
 
 endmodule

@@ -7,10 +7,13 @@ module cpr_axis_source
 #(
     parameter int PORT = 0
 ) (
-    input logic clk,
-    input int   cycle,
-    input logic reset_begin_next,
-    input int   pace_rate,
+    input logic        clk,
+    input int          cycle,
+    input logic        reset_begin_next,
+    input int          pace_rate,
+    input int          gap_percent,
+    input logic [31:0] gap_seed,
+    input logic        gap_load,
 
     output logic         tvalid,
     input  logic         tready,
@@ -32,6 +35,7 @@ module cpr_axis_source
   int          keep_beat;
   int          header_cycle;
   int          credit;
+  logic [31:0] gap_state;
 
   initial begin
     next_cmd     = 0;
@@ -41,6 +45,7 @@ module cpr_axis_source
     keep_beat    = -1;
     header_cycle = -1;
     credit       = 0;
+    gap_state    = 32'h1;
     packets_sent = 0;
     tvalid       = 1'b0;
     tdata        = '0;
@@ -77,10 +82,22 @@ module cpr_axis_source
   endfunction
 
   function automatic void drive_beat();
+    logic [31:0] keep;
+    keep = '1;
+    if (beat == keep_beat) keep[0] = 1'b0;
+    if (beat == 0 && cmd.header_keep >= 0) keep[cmd.header_keep] = 1'b0;
     tvalid <= 1'b1;
     tdata  <= (beat == 0) ? header : payload_beat(cmd.seed, beat - 1);
-    tkeep  <= (beat == keep_beat) ? 32'hFFFF_FFFE : 32'hFFFF_FFFF;
+    tkeep  <= keep;
     tlast  <= (beat == total_beats - 1);
+  endfunction
+
+  // Bus contents of a gap are noise, which the block must ignore
+  function automatic void drive_gap();
+    tvalid <= 1'b0;
+    tdata  <= payload_beat(gap_state, 0);
+    tkeep  <= gap_state;
+    tlast  <= gap_state[7];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -91,9 +108,17 @@ module cpr_axis_source
     bit moved;
     bit queued;
     bit start_next;
+    bit gap;
 
     moved  = tvalid && tready;
     credit = (pace_rate == 0) ? 0 : credit + pace_rate;
+
+    if (gap_load) gap_state = random_seed(gap_seed);
+    gap = 0;
+    if (gap_percent != 0) begin
+      gap_state = next_random(gap_state);
+      gap = (gap_state % 100) < 32'(gap_percent);
+    end
 
     if (moved) begin
       if (pace_rate != 0) credit = credit - PACE_BEAT_COST;
@@ -134,8 +159,14 @@ module cpr_axis_source
       active = 1;
     end
 
+    // A beat after the header may be held back for a gap, once the last
+    // beat has been taken or while a gap runs
     if (active) begin
-      if (moved || start_next) drive_beat();
+      if (start_next) drive_beat();
+      else if (moved || tvalid !== 1'b1) begin
+        if (gap) drive_gap();
+        else drive_beat();
+      end
     end else begin
       tvalid <= 1'b0;
       tlast  <= 1'b0;

@@ -39,6 +39,9 @@ package cpr_tb_pkg;
     ERR_FILLBIT
   } err_kind_e;
 
+  // Reserved bits of header bytes 1 to 3, byte 1 in bits 23:16
+  localparam logic [23:0] RESERVED_MASK = 24'hF0_C0FC;
+
   typedef struct {
     int          start;
     int          index;
@@ -49,6 +52,8 @@ package cpr_tb_pkg;
     int unsigned seed;
     err_kind_e   err;
     int          err_arg;
+    int          header_keep;
+    logic [23:0] reserved;
     logic [1:0]  size;
     logic [7:0]  version;
   } packet_cmd_t;
@@ -63,6 +68,7 @@ package cpr_tb_pkg;
 
   typedef enum int {
     CTRL_PACE,
+    CTRL_GAPS,
     CTRL_READY,
     CTRL_RESET,
     CTRL_END
@@ -71,19 +77,24 @@ package cpr_tb_pkg;
   typedef enum int {
     READY_ON,
     READY_OFF,
-    READY_RANDOM
+    READY_RANDOM,
+    READY_PATTERN
   } ready_mode_e;
 
-  // Pace rate 0 stands for full speed
+  localparam int PATTERN_BITS = 32;
+
+  // Pace rate 0 stands for full speed. A pattern holds its first bit in bit 0.
   typedef struct {
-    int          start;
-    ctrl_kind_e  kind;
-    int          port;
-    int          rate;
-    ready_mode_e ready;
-    int          percent;
-    int unsigned seed;
-    int          cycles;
+    int                      start;
+    ctrl_kind_e              kind;
+    int                      port;
+    int                      rate;
+    ready_mode_e             ready;
+    int                      percent;
+    int unsigned             seed;
+    logic [PATTERN_BITS-1:0] pattern;
+    int                      pattern_length;
+    int                      cycles;
   } ctrl_cmd_t;
 
   packet_cmd_t packet_cmds[PORTS][$];
@@ -134,7 +145,8 @@ package cpr_tb_pkg;
     return header_sum(header) == 16'hFFFF;
   endfunction
 
-  // Reserved bytes and bytes 12 to 15 get seeded noise, which the block ignores
+  // Reserved bytes and bytes 12 to 15 get seeded noise, which the block ignores.
+  // The reserved bits of bytes 1 to 3 come from the packet command.
   function automatic beat_t input_header(packet_cmd_t cmd);
     beat_t        header;
     logic  [31:0] noise;
@@ -146,10 +158,11 @@ package cpr_tb_pkg;
     end
 
     header[0+:8] = (cmd.err == ERR_VERSION) ? cmd.version + 8'd1 : cmd.version;
-    header[8+:8] = {4'd0, 4'(cmd.source)};
-    header[16+:8] = {2'd0, 6'(cmd.group)};
+    header[8+:8] = {cmd.reserved[23:20], 4'(cmd.source)};
+    header[16+:8] = {cmd.reserved[15:14], 6'(cmd.group)};
     header[24+:8] = {
-      6'd0, (cmd.err == ERR_SIZE) ? ((cmd.size == 2'd2) ? 2'd0 : cmd.size + 2'd1) : cmd.size
+      cmd.reserved[7:2],
+      (cmd.err == ERR_SIZE) ? ((cmd.size == 2'd2) ? 2'd0 : cmd.size + 2'd1) : cmd.size
     };
     header[32+:8] = cmd.seq_number[31:24];
     header[40+:8] = cmd.seq_number[23:16];

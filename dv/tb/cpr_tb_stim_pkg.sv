@@ -139,11 +139,13 @@ package cpr_tb_stim_pkg;
     string             parts [$];
     bit          [4:0] seen;
 
-    cmd.start   = start;
-    cmd.index   = index;
-    cmd.err     = ERR_NONE;
-    cmd.err_arg = 0;
-    seen        = '0;
+    cmd.start       = start;
+    cmd.index       = index;
+    cmd.err         = ERR_NONE;
+    cmd.err_arg     = 0;
+    cmd.header_keep = -1;
+    cmd.reserved    = '0;
+    seen            = '0;
 
     for (int i = 3; i < tokens.size(); i++) begin
       key_value(tokens[i], key, value);
@@ -167,6 +169,14 @@ package cpr_tb_stim_pkg;
         "seed": begin
           cmd.seed = 32'(number(value, 0, 64'hFFFF_FFFF));
           seen[4]  = 1;
+        end
+        "hkeep": cmd.header_keep = int'(number(value, 0, 31));
+        "rsv": begin
+          cmd.reserved = 24'(number(value, 0, 64'hFF_FFFF));
+          if ((cmd.reserved & ~RESERVED_MASK) != '0) begin
+            fail($sformatf("rsv=%s sets bits outside the reserved bits %06h", value,
+                           RESERVED_MASK));
+          end
         end
         "err": begin
           fields(value, parts);
@@ -195,6 +205,21 @@ package cpr_tb_stim_pkg;
       fail("pkt needs src, grp, seq, flags and seed");
     end
     return cmd;
+  endfunction
+
+  function automatic ctrl_cmd_t idle_control(int start, ctrl_kind_e kind);
+    return '{
+        start: start,
+        kind: kind,
+        port: 0,
+        rate: 0,
+        ready: READY_ON,
+        percent: 0,
+        seed: 0,
+        pattern: '0,
+        pattern_length: 0,
+        cycles: 0
+    };
   endfunction
 
   // Packets take the run size and version of the last RUN write before them
@@ -302,18 +327,15 @@ package cpr_tb_stim_pkg;
 
         "pace": begin
           expect_count(tokens, 4, 4);
-          ctrl = '{
-              start: start,
-              kind: CTRL_PACE,
-              port: int'(number(tokens[2], 0, LAST_PORT)),
-              rate: 0,
-              ready: READY_ON,
-              percent: 0,
-              seed: 0,
-              cycles: 0
-          };
-          if (tokens[3] != "full") begin
-            fields(tokens[3], parts);
+          ctrl = idle_control(start, CTRL_PACE);
+          ctrl.port = int'(number(tokens[2], 0, LAST_PORT));
+          fields(tokens[3], parts);
+          if (parts[0] == "gaps") begin
+            if (parts.size() != 3) fail("gaps:PCT:SEED expected");
+            ctrl.kind    = CTRL_GAPS;
+            ctrl.percent = int'(number(parts[1], 0, 99));
+            ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
+          end else if (tokens[3] != "full") begin
             if (parts.size() != 2 || parts[0] != "rate")
               fail($sformatf("bad pace '%s'", tokens[3]));
             ctrl.rate = thousandths(parts[1]);
@@ -324,16 +346,9 @@ package cpr_tb_stim_pkg;
 
         "ready": begin
           expect_count(tokens, 4, 4);
-          ctrl = '{
-              start: start,
-              kind: CTRL_READY,
-              port: int'(number(tokens[2], 0, LAST_PORT)),
-              rate: 0,
-              ready: READY_ON,
-              percent: 100,
-              seed: 0,
-              cycles: 0
-          };
+          ctrl = idle_control(start, CTRL_READY);
+          ctrl.port    = int'(number(tokens[2], 0, LAST_PORT));
+          ctrl.percent = 100;
           fields(tokens[3], parts);
           case (parts[0])
             "on":  if (parts.size() != 1) fail("'on' takes no argument");
@@ -347,6 +362,17 @@ package cpr_tb_stim_pkg;
               ctrl.percent = int'(number(parts[1], 0, 100));
               ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
             end
+            "pattern": begin
+              if (parts.size() != 2 || parts[1].len() == 0 || parts[1].len() > PATTERN_BITS)
+                fail($sformatf("pattern:BITS expected, 1 to %0d bits", PATTERN_BITS));
+              ctrl.ready          = READY_PATTERN;
+              ctrl.pattern_length = parts[1].len();
+              for (int i = 0; i < parts[1].len(); i++) begin
+                if (parts[1][i] != "0" && parts[1][i] != "1")
+                  fail($sformatf("bad pattern '%s'", parts[1]));
+                ctrl.pattern[i] = (parts[1][i] == "1");
+              end
+            end
             default: fail($sformatf("bad ready mode '%s'", tokens[3]));
           endcase
           ctrl_cmds.push_back(ctrl);
@@ -354,16 +380,8 @@ package cpr_tb_stim_pkg;
 
         "reset": begin
           expect_count(tokens, 3, 3);
-          ctrl = '{
-              start: start,
-              kind: CTRL_RESET,
-              port: 0,
-              rate: 0,
-              ready: READY_ON,
-              percent: 0,
-              seed: 0,
-              cycles: int'(number(tokens[2], 0, 1_000_000))
-          };
+          ctrl = idle_control(start, CTRL_RESET);
+          ctrl.cycles = int'(number(tokens[2], 0, 1_000_000));
           if (ctrl.cycles == 0) fail("reset of 0 cycles");
           ctrl_cmds.push_back(ctrl);
           run_size    = RUN_RESET[1:0];

@@ -70,15 +70,20 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Scheduler: controls and reset change at the falling edge
   // ---------------------------------------------------------------------------
-  logic               reset_next;
-  logic               reset_begin_next;
-  int                 reset_until;
-  int                 next_ctrl;
-  int                 pace_rate        [PORTS];
-  ready_mode_e        ready_mode       [PORTS];
-  int                 ready_percent    [PORTS];
-  logic        [31:0] ready_seed       [PORTS];
-  logic               ready_load       [PORTS];
+  logic                           reset_next;
+  logic                           reset_begin_next;
+  int                             reset_until;
+  int                             next_ctrl;
+  int                             pace_rate        [PORTS];
+  int                             gap_percent      [PORTS];
+  logic                    [31:0] gap_seed         [PORTS];
+  logic                           gap_load         [PORTS];
+  ready_mode_e                    ready_mode       [PORTS];
+  int                             ready_percent    [PORTS];
+  logic                    [31:0] ready_seed       [PORTS];
+  logic        [PATTERN_BITS-1:0] ready_pattern    [PORTS];
+  int                             ready_length     [PORTS];
+  logic                           ready_load       [PORTS];
 
   initial begin
     reset_next       = 1'b1;
@@ -87,9 +92,14 @@ module tb_top;
     next_ctrl        = 0;
     for (int p = 0; p < PORTS; p++) begin
       pace_rate[p]     = 10_000;
+      gap_percent[p]   = 0;
+      gap_seed[p]      = '0;
+      gap_load[p]      = 1'b0;
       ready_mode[p]    = READY_ON;
       ready_percent[p] = 100;
       ready_seed[p]    = '0;
+      ready_pattern[p] = '0;
+      ready_length[p]  = 0;
       ready_load[p]    = 1'b0;
     end
   end
@@ -100,7 +110,10 @@ module tb_top;
     bit        low;
 
     cycle <= cycle + 1;
-    for (int p = 0; p < PORTS; p++) ready_load[p] <= 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      ready_load[p] <= 1'b0;
+      gap_load[p]   <= 1'b0;
+    end
 
     // Decisions below are for the edge after the coming one
     while (next_ctrl < ctrl_cmds.size() && ctrl_cmds[next_ctrl].start <= cycle + 2) begin
@@ -108,10 +121,17 @@ module tb_top;
       next_ctrl++;
       case (ctrl.kind)
         CTRL_PACE: pace_rate[ctrl.port] <= ctrl.rate;
+        CTRL_GAPS: begin
+          gap_percent[ctrl.port] <= ctrl.percent;
+          gap_seed[ctrl.port]    <= ctrl.seed;
+          gap_load[ctrl.port]    <= 1'b1;
+        end
         CTRL_READY: begin
           ready_mode[ctrl.port]    <= ctrl.ready;
           ready_percent[ctrl.port] <= ctrl.percent;
           ready_seed[ctrl.port]    <= ctrl.seed;
+          ready_pattern[ctrl.port] <= ctrl.pattern;
+          ready_length[ctrl.port]  <= ctrl.pattern_length;
           ready_load[ctrl.port]    <= 1'b1;
         end
         CTRL_RESET: begin
@@ -152,6 +172,9 @@ module tb_top;
         .cycle           (cycle),
         .reset_begin_next(reset_begin_next),
         .pace_rate       (pace_rate[p]),
+        .gap_percent     (gap_percent[p]),
+        .gap_seed        (gap_seed[p]),
+        .gap_load        (gap_load[p]),
         .tvalid          (s_tvalid[p]),
         .tready          (s_tready[p]),
         .tdata           (s_tdata[p]),
@@ -171,6 +194,8 @@ module tb_top;
         .ready_mode      (ready_mode[p]),
         .ready_percent   (ready_percent[p]),
         .ready_seed      (ready_seed[p]),
+        .ready_pattern   (ready_pattern[p]),
+        .ready_length    (ready_length[p]),
         .ready_load      (ready_load[p]),
         .tvalid          (m_tvalid[p]),
         .tready          (m_tready[p]),
