@@ -109,8 +109,10 @@ sN_axis_tlast    input      1      last beat of a packet
 ===============  =========  =====  =======================================
 
 A beat is taken in a cycle with tvalid and tready both high. tready may be
-high without tvalid. tready is low only while rst_n is low or the input
-staging FIFO of that input is full. An input whose packet has no slot yet
+high without tvalid. tready is low only while rst_n is low, while the input
+staging FIFO of that input is full, or on a header beat while four packets
+of that input are still open (checked, looked up, granted or drained). Only
+a run of very short malformed packets reaches the last case. An input whose packet has no slot yet
 therefore takes 16 payload beats and then holds tready low until a slot is
 granted or the admission bound ends (section 5). Early-dropped packets and the
 discarded rest of a malformed packet are taken at one beat per cycle.
