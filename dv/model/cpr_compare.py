@@ -12,8 +12,8 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from cpr_model import (COUNTER_NAMES, INFINITY, NUM_PORTS, SIZE_BYTES, Model,  # noqa: E402
-                       Results)
+from cpr_model import (COUNTER_NAMES, INFINITY, NUM_PORTS, PRESENT_SLACK,  # noqa: E402
+                       SIZE_BYTES, Model, Results)
 from cpr_packet import StimulusError, parse_log, parse_stimulus  # noqa: E402
 
 CYCLE_HZ = 64e6
@@ -63,16 +63,17 @@ def measure_target1(model, results, required_packets):
 def measure_target2(model, results):
     worst = {}
     count = defaultdict(int)
+    # The last output in log order of each stream, position and payload
+    sent_as = {}
+    for candidate in model.log.outputs:
+        owner = model.output_owner.get(id(candidate))
+        if owner:
+            sent_as[(owner[0].stream, owner[1], candidate.crc)] = candidate
     for packet in model.packets:
         where = packet.fate.get("emitted")
         if where is None:
             continue
-        output = None
-        for candidate in model.log.outputs:
-            owner = model.output_owner.get(id(candidate))
-            if owner and owner[0].stream == where[0] and owner[1] == where[1] and \
-                    candidate.crc == packet.crc():
-                output = candidate
+        output = sent_as.get((where[0], where[1], packet.crc()))
         if output is None:
             continue
         latency = output.first - packet.last_cycle
@@ -179,6 +180,80 @@ def measure_recovery(model, results, stim_path):
                   f"recovery: {lost} packets of output {port} dropped after cycle {cycle}")
 
 
+def waiting_intervals(model, port):
+    """Merged cycles in which some packet of the output surely waited: from
+    the cycle its position was surely releasable, plus the first-header
+    allowance of target 2, to the cycle before its header."""
+    waits = []
+    for output in model.log.outputs:
+        owner = model.output_owner.get(id(output))
+        if output.port != port or output.cut or owner is None:
+            continue
+        run, position = owner
+        start = run.releasable_by.get(position, INFINITY) + PRESENT_SLACK
+        if start < output.first:
+            waits.append((int(start), output.first - 1))
+    merged = []
+    for first, last in sorted(waits):
+        if merged and first <= merged[-1][1] + 1:
+            merged[-1] = (merged[-1][0], max(merged[-1][1], last))
+        else:
+            merged.append((first, last))
+    return merged
+
+
+def measure_throughput(model, results):
+    """While releasable packets wait, every tready cycle moves a beat."""
+    ready = model.ready
+    measured = False
+    for port in range(NUM_PORTS):
+        waits = waiting_intervals(model, port)
+        if not waits:
+            continue
+        measured = True
+        spans = sorted((o.first, o.last) for o in model.log.outputs
+                       if o.port == port and not o.cut)
+        # Idle stretches of the output between its packets
+        idle = []
+        previous = -1
+        for first, last in spans:
+            if first > previous + 1:
+                idle.append((previous + 1, first - 1))
+            previous = last
+        idle.append((previous + 1, model.end_cycle))
+
+        def high(first, last):
+            return last - first + 1 - ready.low_count(port, first, last)
+
+        tready_cycles = sum(high(first, last) for first, last in waits)
+        lost = 0
+        first_lost = None
+        index = 0
+        for first, last in waits:
+            while index < len(idle) and idle[index][1] < first:
+                index += 1
+            scan = index
+            while scan < len(idle) and idle[scan][0] <= last:
+                low, top = max(first, idle[scan][0]), min(last, idle[scan][1])
+                count = high(low, top)
+                if count and first_lost is None:
+                    first_lost = next(c for c in range(low, top + 1) if ready.is_high(port, c))
+                lost += count
+                scan += 1
+        beats = tready_cycles - lost
+        share = beats / tready_cycles if tready_cycles else 0.0
+        cycles = sum(last - first + 1 for first, last in waits)
+        results.measures[f"throughput output {port}"] = (
+            f"{beats} beats in {tready_cycles} tready cycles while packets surely waited "
+            f"({cycles} cycles in {len(waits)} stretches, cycles {waits[0][0]} to "
+            f"{waits[-1][1]}), {share:.4f} beats per tready cycle, "
+            f"{lost} lost (limit 0)")
+        results.check(lost == 0, lambda: f"throughput: output {port} moved no beat in {lost} "
+                      f"tready cycles while a releasable packet waited, first at cycle "
+                      f"{first_lost}")
+    results.check(measured, "throughput: no output surely had a packet waiting, nothing measured")
+
+
 # -----------------------------------------------------------------------------
 # Cover points: each scenario must reach what it was written for
 # -----------------------------------------------------------------------------
@@ -220,6 +295,8 @@ COVER = {
                                lambda m: counter(m, 5) >= 1 and counter(m, 4) >= 1)],
     "corner_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
     "review_r5_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
+    "review_r5_stall_gaps": [("slots refused at the stalled output",
+                              lambda m: counter(m, 3) >= 1)],
     "malformed_mix": [("malformed packets counted", lambda m: counter(m, 0) >= 1)],
     "admission": [("admission drops filled later",
                    lambda m: counter(m, 3) >= 1 and counter(m, 7) >= 1)],
@@ -272,6 +349,7 @@ TARGETS = {
     "target3": measure_target3,
     "target4": measure_target4,
     "target4_short": measure_target4,
+    "throughput": measure_throughput,
 }
 
 
@@ -306,7 +384,7 @@ def main():
         measure = TARGETS.get(args.test)
         if measure is not None:
             measure(model, results)
-        if args.test == "review_r5_stall":
+        if args.test in ("review_r5_stall", "review_r5_stall_gaps"):
             measure_recovery(model, results, args.stim)
         for text, reached in COVER.get(args.test, []):
             results.check(reached(model), f"cover point not reached: {text}")

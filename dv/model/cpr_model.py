@@ -4,10 +4,11 @@
 
 import bisect
 from collections import defaultdict
+from operator import itemgetter
 from dataclasses import dataclass, field
 
-from cpr_packet import (MASK32, SIZE_BYTES, fill_crc, header_diff, output_header,
-                        precompute_crcs, signed32, unwrap)
+from cpr_packet import (MASK32, SIZE_BYTES, fill_crc, header_diff, header_words,
+                        output_header, payload_word, precompute_crcs, signed32, unwrap)
 
 INFINITY = float("inf")
 
@@ -77,6 +78,9 @@ COPY_CYCLES     = 4     # per dirty entry, upper bound for the copy-back
 RETIRE_SLACK    = 200
 DRAIN_MARGIN    = 2000  # positions releasable this long before the end must be out
 COUNT_SLACK     = 48    # a counted event this close to a read may or may not show
+STALL_SLACK     = 8     # OUTPUT_STALL may lag the stall condition by this
+PRESENT_SLACK   = 32    # a header releasable this long waits with tvalid high (target 2)
+DISCARD_SLACK   = 512   # a release at a disabled output is picked within this
 
 
 # -----------------------------------------------------------------------------
@@ -103,6 +107,106 @@ class Results:
 
     def note(self, message):
         self.notes.append(message)
+
+
+# -----------------------------------------------------------------------------
+# Output tready of the testbench
+# -----------------------------------------------------------------------------
+def random_start(seed):
+    """First state of a random tready, as the testbench seeds it."""
+    x = payload_word(seed & MASK32, MASK32)
+    return x if x else 1
+
+
+def stimulus_number(text):
+    """Decimal or 0x hexadecimal, as the testbench reads numbers."""
+    return int(text, 16) if text.lower().startswith("0x") else int(text, 10)
+
+
+def next_random(x):
+    x ^= (x << 13) & MASK32
+    x ^= x >> 17
+    x ^= (x << 5) & MASK32
+    return x
+
+
+class ReadyPattern:
+    """tready of every output, cycle by cycle, from the ready commands. A
+    command at time t sets tready from cycle t. Each output keeps its low
+    cycles as sorted, disjoint runs (first, last)."""
+
+    def __init__(self, commands, horizon):
+        end = min([c.time for c in commands if c.kind == "end"] + [INFINITY])
+        ready = [c for c in commands if c.kind == "ready" and c.time <= end]
+        ready.sort(key=lambda c: c.time)
+        self.horizon = horizon
+        self.modes = {port: [] for port in range(NUM_PORTS)}
+        for command in ready:
+            port = stimulus_number(command.args[0])
+            self.modes[port].append((command.time, command.args[1]))
+        self.low = {}
+        self.low_firsts = {}
+        self.low_before = {}
+        for port in range(NUM_PORTS):
+            runs = self.make_runs(self.modes[port])
+            self.low[port] = runs
+            self.low_firsts[port] = [first for first, _ in runs]
+            total = 0
+            before = []
+            for first, last in runs:
+                before.append(total)
+                total += last - first + 1
+            self.low_before[port] = before
+
+    def make_runs(self, modes):
+        runs = []
+
+        def add(first, last):
+            if runs and runs[-1][1] == first - 1:
+                runs[-1] = (runs[-1][0], last)
+            else:
+                runs.append((first, last))
+
+        for index, (start, mode) in enumerate(modes):
+            stop = modes[index + 1][0] if index + 1 < len(modes) else self.horizon
+            stop = min(stop, self.horizon)
+            if stop <= start:
+                continue
+            parts = mode.split(":")
+            if parts[0] == "on":
+                continue
+            if parts[0] == "off":
+                add(start, stop - 1)
+            elif parts[0] == "random":
+                percent = stimulus_number(parts[1])
+                state = random_start(stimulus_number(parts[2]))
+                for cycle in range(start, stop):
+                    state = next_random(state)
+                    if state % 100 >= percent:
+                        add(cycle, cycle)
+            elif parts[0] == "pattern":
+                bits = parts[1]
+                for cycle in range(start, stop):
+                    if bits[(cycle - start) % len(bits)] == "0":
+                        add(cycle, cycle)
+            else:
+                raise ValueError(f"unknown ready mode {mode}")
+        return runs
+
+    def is_high(self, port, cycle):
+        index = bisect.bisect_right(self.low_firsts[port], cycle) - 1
+        return index < 0 or self.low[port][index][1] < cycle
+
+    def low_count(self, port, first, last):
+        """Low cycles in first..last."""
+        return self.low_through(port, last) - self.low_through(port, first - 1)
+
+    def low_through(self, port, cycle):
+        index = bisect.bisect_right(self.low_firsts[port], cycle) - 1
+        if index < 0:
+            return 0
+        run_first, run_last = self.low[port][index]
+        return self.low_before[port][index] + min(cycle, run_last) - run_first + 1
 
 
 # -----------------------------------------------------------------------------
@@ -150,11 +254,19 @@ class Run:
     outputs: dict = field(default_factory=dict)
 
     def segment(self, position):
-        chosen = self.segments[0]
-        for segment in self.segments:
-            if position >= segment.start:
-                chosen = segment
-        return chosen
+        """The last segment in list order that starts at or below position."""
+        if len(self.segments) != getattr(self, "_indexed", 0):
+            starts = [segment.start for segment in self.segments]
+            self._starts = starts if starts == sorted(starts) else None
+            self._indexed = len(self.segments)
+        if self._starts is None:
+            chosen = self.segments[0]
+            for segment in self.segments:
+                if position >= segment.start:
+                    chosen = segment
+            return chosen
+        index = bisect.bisect_right(self._starts, position) - 1
+        return self.segments[max(index, 0)]
 
 
 @dataclass
@@ -171,6 +283,8 @@ class Period:
     flushes: list = field(default_factory=list)     # (time, stream)
     commits: list = field(default_factory=list)
     config: dict = field(default_factory=dict)
+    run_arms: dict = field(default_factory=dict)         # stream -> arms of its runs
+    run_arms_sorted: dict = field(default_factory=dict)
 
 
 def stream_map(table):
@@ -206,6 +320,9 @@ class Model:
         self.fill_records = []      # (run, position, output, dec_lo, dec_hi)
         self.discards = []          # (run, position, rel_lo)
         self.pending = []           # held when the log ends or lost in a reset
+        self.stall_reads = []       # (period, time, OUTPUT_STALL, line)
+        self.stalls = {}            # port -> (certain, possible) lists of (first, last)
+        self.stall_kinds = defaultdict(int)
         self.end_cycle = log.end
 
     # -------------------------------------------------------------------------
@@ -226,6 +343,7 @@ class Model:
         precompute_crcs((p.seed, p.size_code) for p in self.packets
                         if p.header_cycle is not None and not p.header_fault)
         self.stream_pass()
+        self.stall_pass()
         self.accounting_pass()
         return r
 
@@ -345,6 +463,9 @@ class Model:
         period.epochs[0] = [0] * TABLE_ENTRIES
         period.config = {"size": 2, "version": 1, "lag": 4, "tick": 64}
         period.g_history = []
+        period.g_lows = []
+        period.g_span = 0
+        period.g_sorted = True
 
     def control_pass(self):
         events = []
@@ -356,7 +477,7 @@ class Model:
         for index, period in enumerate(self.periods):
             if index > 0:
                 events.append((period.start, -1, "reset", period))
-        events.sort(key=lambda e: (e[0], e[1]))
+        events.sort(key=itemgetter(0, 1))
         self.reset_state(self.periods[0])
         for time, _, kind, item in events:
             if kind == "reset":
@@ -411,7 +532,11 @@ class Model:
         return "either"
 
     def any_attached(self):
-        return any(word >> 31 for word in self.active)
+        # The active copy is replaced whole, never changed in place
+        if getattr(self, "attached_of", None) is not self.active:
+            self.attached_of = self.active
+            self.attached = any(word >> 31 for word in self.active)
+        return self.attached
 
     # APB -------------------------------------------------------------------------
     def apb(self, time, record, address, data, strobe, command):
@@ -638,13 +763,7 @@ class Model:
 
     def g_candidates(self, time):
         """Unbounded values G may hold at time, given the lookup windows."""
-        certain = None
-        maybe = []
-        for t_lo, t_hi, g in self.period.g_history:
-            if t_hi < time:
-                certain = g
-            elif t_lo <= time:
-                maybe.append(g)
+        certain, maybe = self.g_window(time)
         values = {self.g}
         if certain is not None:
             values.add(certain)
@@ -652,7 +771,11 @@ class Model:
         return values
 
     def next_boundary_read(self, time):
-        for record, (write, address, _, _, _) in self.apb_events:
+        if getattr(self, "apb_cycles", None) is None:
+            cycles = [record.cycle for record, _ in self.apb_events]
+            self.apb_cycles = cycles if cycles == sorted(cycles) else []
+        start = bisect.bisect_right(self.apb_cycles, time)
+        for record, (write, address, _, _, _) in self.apb_events[start:]:
             if record.cycle <= time:
                 continue
             if write and address == REG_COMMAND:
@@ -704,7 +827,8 @@ class Model:
         elif address == REG_ARMED_BOUNDARY:
             expect = {self.last_boundary}
         elif address == REG_OUTPUT_STALL:
-            r.note(f"{where}: OUTPUT_STALL read {record.data:#x} not checked against the model")
+            # Checked against the tready pattern once the outputs are known
+            self.stall_reads.append((period.index, time, record.data, record.line))
             expect = None
         elif address == REG_IRQ_STATUS:
             self.irq_reads.append((period.index, time, record.data, record.line))
@@ -730,14 +854,8 @@ class Model:
 
     def g_values(self, time):
         """STATION_SEQ values that a read at time may return."""
-        certain = 0
-        maybe = set()
-        for t_lo, t_hi, g in self.period.g_history:
-            if t_hi < time:
-                certain = g & MASK32
-            elif t_lo <= time:
-                maybe.add(g & MASK32)
-        return {certain} | maybe
+        certain, maybe = self.g_window(time)
+        return {0 if certain is None else certain & MASK32} | {g & MASK32 for g in maybe}
 
     def status_read(self, time, record, where):
         value = record.data
@@ -767,8 +885,45 @@ class Model:
 
     # Lookups -----------------------------------------------------------------------
     def set_g(self, t_lo, t_hi, value):
+        period = self.period
         self.g = value
-        self.period.g_history.append((t_lo, t_hi, value))
+        if period.g_lows and t_lo < period.g_lows[-1]:
+            period.g_sorted = False
+        period.g_history.append((t_lo, t_hi, value))
+        period.g_lows.append(t_lo)
+        period.g_span = max(period.g_span, t_hi - t_lo)
+
+    def g_window(self, time):
+        """G of the last update surely done before time (None if none), and
+        the G of every update whose window holds time."""
+        period = self.period
+        history = period.g_history
+        if not period.g_sorted:
+            certain = None
+            maybe = []
+            for t_lo, t_hi, g in history:
+                if t_hi < time:
+                    certain = g
+                elif t_lo <= time:
+                    maybe.append(g)
+            return certain, maybe
+        # Windows start in list order and are at most g_span long, so only
+        # the tail that starts within g_span of time can still be open
+        index = bisect.bisect_right(period.g_lows, time)
+        certain = None
+        maybe = []
+        while index > 0:
+            index -= 1
+            t_lo, t_hi, g = history[index]
+            if t_hi < time:
+                if certain is None:
+                    certain = g
+                if t_lo < time - period.g_span:
+                    break
+            else:
+                maybe.append(g)
+        maybe.reverse()
+        return certain, maybe
 
     def lookup(self, time, packet):
         period = self.period
@@ -831,7 +986,9 @@ class Model:
                 routes.append((epoch, (word >> 24) & 0x3F))
             else:
                 routes.append((epoch, None))
-        fate["routes"] = sorted(set(routes), key=lambda x: (x[0], -1 if x[1] is None else x[1]))
+        if len(routes) > 1:
+            routes = sorted(set(routes), key=lambda x: (x[0], -1 if x[1] is None else x[1]))
+        fate["routes"] = routes
         fate["result"] = "looked up"
         self.recent.append(packet)
 
@@ -851,6 +1008,42 @@ class Model:
                     self.walk_run(period, run)
             self.check_commits(period)
 
+    def runs_armed(self, period, stream, time):
+        """The runs of stream in list order whose arm is at or before time."""
+        runs = period.runs.get(stream, [])
+        arms = period.run_arms.get(stream)
+        if arms is None or len(arms) != len(runs):
+            arms = [run.arm for run in runs]
+            period.run_arms[stream] = arms
+            period.run_arms_sorted[stream] = arms == sorted(arms)
+        if not period.run_arms_sorted[stream]:
+            return [run for run in runs if run.arm <= time]
+        return runs[:bisect.bisect_right(arms, time)]
+
+    def armed_latest_first(self, period, stream, time):
+        """runs_armed in reverse order, without copying the list."""
+        runs = period.runs.get(stream, [])
+        arms = period.run_arms.get(stream)
+        if arms is None or len(arms) != len(runs) or not period.run_arms_sorted[stream]:
+            yield from reversed(self.runs_armed(period, stream, time))
+            return
+        index = bisect.bisect_right(arms, time)
+        while index > 0:
+            index -= 1
+            yield runs[index]
+
+    def last_armed(self, period, stream, time):
+        """The last of runs_armed, or None."""
+        runs = period.runs.get(stream)
+        if not runs:
+            return None
+        arms = period.run_arms.get(stream)
+        if arms is None or len(arms) != len(runs) or not period.run_arms_sorted[stream]:
+            armed = self.runs_armed(period, stream, time)
+            return armed[-1] if armed else None
+        index = bisect.bisect_right(arms, time)
+        return runs[index - 1] if index else None
+
     def assign_packets(self, period):
         """Each looked-up packet joins the run of every stream it may be routed to."""
         for packet in self.packets:
@@ -862,11 +1055,10 @@ class Model:
                 if stream is None:
                     fate["options"][("unrouted",)] = {UNROUTED}
                     continue
-                runs = [run for run in period.runs.get(stream, []) if run.arm <= fate["lookup"][1]]
-                if not runs:
+                run = self.last_armed(period, stream, fate["lookup"][1])
+                if run is None:
                     fate["options"][("stream", stream)] = {UNROUTED}
                     continue
-                run = runs[-1]
                 run.packets.append(packet)
                 fate["options"][("stream", stream)] = None
 
@@ -874,27 +1066,28 @@ class Model:
         r = self.results
         for output in sorted(self.log.outputs, key=lambda o: o.first):
             period = self.period_at(output.first)
-            where = output.name()
+            where = output.name
             table = period.epochs.get(output.epoch)
             if not r.check(table is not None,
-                           lambda: f"{where}: epoch {output.epoch} was never committed"):
+                           lambda: f"{where()}: epoch {output.epoch} was never committed"):
                 continue
             word = table[(output.source << 6) | output.group]
             if not r.check(word >> 31 & 1,
-                           lambda: f"{where}: misrouted, table of epoch {output.epoch} "
+                           lambda: f"{where()}: misrouted, table of epoch {output.epoch} "
                            f"has no valid entry for src {output.source} grp {output.group}"):
                 continue
             stream = (word >> 24) & 0x3F
             port = (word >> 16) & 3
-            r.check(port == output.port, lambda: f"{where}: misrouted, epoch {output.epoch} routes "
-                    f"stream {stream} to output {port}")
+            r.check(port == output.port, lambda: f"{where()}: misrouted, epoch {output.epoch} "
+                    f"routes stream {stream} to output {port}")
             chosen = None
-            for run in period.runs.get(stream, []):
+            for run in self.armed_latest_first(period, stream, output.first):
                 position = unwrap(output.seq, run.start)
-                if run.start <= position <= run.end and run.arm <= output.first:
+                if run.start <= position <= run.end:
                     chosen = (run, position)
+                    break
             if not r.check(chosen is not None,
-                           lambda: f"{where}: stream {stream} has no run holding "
+                           lambda: f"{where()}: stream {stream} has no run holding "
                            f"this sequence"):
                 continue
             run, position = chosen
@@ -912,6 +1105,12 @@ class Model:
         return t_lo, t_hi
 
     def expiry_window(self, period, run, position):
+        cache = run.__dict__.setdefault("expiry", {})
+        if position not in cache:
+            cache[position] = self.expiry_bounds(period, run, position)
+        return cache[position]
+
+    def expiry_bounds(self, period, run, position):
         due = self.due_time(period, run, position)
         if due is None:
             return INFINITY, INFINITY
@@ -935,6 +1134,16 @@ class Model:
                 value = v
             elif not v >> port & 1:
                 return True
+        return not value >> port & 1
+
+    def surely_disabled(self, period, port, first, last):
+        """True if the output is disabled in every cycle of first..last."""
+        value = period.enables[0][1]
+        for t, v in period.enables:
+            if t + APB_EFFECT_MAX <= first:
+                value = v
+            elif t <= last and v >> port & 1:
+                return False
         return not value >> port & 1
 
     # Walk of one run ---------------------------------------------------------------
@@ -964,8 +1173,14 @@ class Model:
             else:
                 candidates[position].append(packet)
 
+        sent_cache = {}
+
         def sent(packet, position):
-            return any(self.matches(packet, o, period) for o in run.outputs.get(position, []))
+            key = (id(packet), position)
+            if key not in sent_cache:
+                sent_cache[key] = any(self.matches(packet, o, period)
+                                      for o in run.outputs.get(position, []))
+            return sent_cache[key]
 
         # Released no later than the first beat of its output
         released = sorted((outputs[0].first - RELEASE_LEAD, position)
@@ -984,29 +1199,48 @@ class Model:
         # Force points of possible overruns
         force = []
         for position, packets in candidates.items():
+            # next_expected_low never falls below the start of the run
+            if position - run.start < WINDOW:
+                continue
             for packet in packets:
+                c_lo = packet.fate["commit"][0]
+                if position - next_expected_low(c_lo) < WINDOW:
+                    continue
                 if packet.framing_fault or sent(packet, position):
                     continue
-                c_lo, c_hi = packet.fate["commit"]
-                if position - next_expected_low(c_lo) >= WINDOW:
-                    force.append((c_lo, position + 1))
-                    packet.fate.setdefault("overrun", set()).add(run.stream)
+                force.append((c_lo, position + 1))
+                packet.fate.setdefault("overrun", set()).add(run.stream)
 
         # Flush points: P from the held positions at the flush step
         flushes = []
+        expired = run.start
+        expired_at = -INFINITY
+        first_commit = None
         later_arms = [other.arm for other in period.runs[run.stream] if other.arm > run.arm]
         next_arm = min(later_arms) if later_arms else INFINITY
         for time, stream in period.flushes:
             # The flush belongs to the latest run armed before it
             if stream != run.stream or not run.arm <= time < next_arm:
                 continue
-            possible = [p for p, packets in candidates.items()
-                        if any(not q.framing_fault and q.fate["commit"][0] <= time + APB_EFFECT_MAX
-                               for q in packets)]
-            certain = [p for p, packets in candidates.items()
-                       if any(q.fate["commit"][1] < time and sent(q, p) for q in packets)]
+            if first_commit is None:
+                # Earliest commit of a whole packet, and earliest commit end of
+                # a packet that was sent, per position
+                first_commit = {}
+                first_sent = {}
+                for p, packets in candidates.items():
+                    lows = [q.fate["commit"][0] for q in packets if not q.framing_fault]
+                    if lows:
+                        first_commit[p] = min(lows)
+                    highs = [q.fate["commit"][1] for q in packets if sent(q, p)]
+                    if highs:
+                        first_sent[p] = min(highs)
+            possible = [p for p, low in first_commit.items() if low <= time + APB_EFFECT_MAX]
+            certain = [p for p, high in first_sent.items() if high < time]
             point_high = max(possible + [next_expected_low(time + APB_EFFECT_MAX) - 1]) + 1
-            expired = run.start
+            # A position expired at an earlier flush is expired at this one
+            if time < expired_at:
+                expired = run.start
+            expired_at = time
             while expired <= run.end and self.expiry_window(period, run, expired)[0] <= time:
                 expired += 1
             point_high = max(point_high, expired)
@@ -1034,13 +1268,32 @@ class Model:
         gap = None
         rel_lo_previous = run.arm
         run.release = {}
+        run.releasable_by = {}
+        run.discarded_by = {}
+        left_by = INFINITY
+        period_end = min(period.end, self.end_cycle)
+        enabled = [all(value >> port & 1 for _, value in period.enables)
+                   for port in range(NUM_PORTS)]
+
+        def where():
+            return f"stream {run.stream} seq {position & MASK32:#x}"
+
+        expiry = run.__dict__.setdefault("expiry", {})
+        single = run.segments[0] if len(run.segments) == 1 else None
         position = run.start
         while position <= last:
-            segment = run.segment(position)
-            outputs = run.outputs.get(position, [])
-            packets = sorted(candidates.get(position, []), key=lambda p: p.fate["commit"][0])
-            dec_lo, dec_hi = self.expiry_window(period, run, position) if position <= run.end \
-                else (INFINITY, INFINITY)
+            segment = run.segment(position) if single is None else single
+            outputs = run.outputs.get(position, ())
+            packets = candidates.get(position, ())
+            if len(packets) > 1:
+                packets = sorted(packets, key=lambda p: p.fate["commit"][0])
+            if position <= run.end:
+                window = expiry.get(position)
+                if window is None:
+                    window = expiry[position] = self.expiry_bounds(period, run, position)
+                dec_lo, dec_hi = window
+            else:
+                dec_lo, dec_hi = INFINITY, INFINITY
             for c_lo, force_point in force:
                 if position < force_point:
                     dec_lo = min(dec_lo, c_lo)
@@ -1053,9 +1306,8 @@ class Model:
             # Observed output of this position
             emitted = None
             fill = None
-            where = f"stream {run.stream} seq {position & MASK32:#x}"
             if len(outputs) > 1:
-                r.fail(f"{where}: sent {len(outputs)} times: " +
+                r.fail(f"{where()}: sent {len(outputs)} times: " +
                        "; ".join(o.name() for o in outputs))
             if outputs:
                 output = outputs[0]
@@ -1069,32 +1321,34 @@ class Model:
                             break
                     if emitted is None:
                         r.fail(f"{output.name()}: payload or flags match no packet routed to "
-                               f"{where}")
+                               f"{where()}")
                 self.check_output(period, run, segment, position, output, emitted, size)
 
             # A packet that surely committed first and before any decision
             certain_holder = None
             for packet in packets:
-                c_lo, c_hi = packet.fate["commit"]
-                others = [q for q in packets if q is not packet and not q.framing_fault]
-                if not packet.framing_fault and len(packet.fate["routes"]) == 1 and \
-                        c_hi < dec_lo and not packet.fate.get("overrun") and \
-                        not packet.fate.get("slot_pressure") and \
-                        not any(q.fate["commit"][0] <= c_hi for q in others):
-                    certain_holder = packet
-                    break
+                fate = packet.fate
+                c_hi = fate["commit"][1]
+                if packet.framing_fault or len(fate["routes"]) != 1 or c_hi >= dec_lo or \
+                        fate.get("overrun") or fate.get("slot_pressure"):
+                    continue
+                if any(q is not packet and not q.framing_fault and q.fate["commit"][0] <= c_hi
+                       for q in packets):
+                    continue
+                certain_holder = packet
+                break
             if emitted is not None:
                 c_lo, _ = emitted.fate["commit"]
                 r.check(c_lo < dec_hi,
-                        lambda: f"{emitted.name()}: sent as {where} although its commit "
+                        lambda: f"{emitted.name()}: sent as {where()} although its commit "
                         f"(after cycle {c_lo}) follows the fill decision (by cycle {dec_hi})")
                 if certain_holder is not None and certain_holder is not emitted:
-                    r.fail(f"{where}: {certain_holder.name()} should be held, "
+                    r.fail(f"{where()}: {certain_holder.name()} should be held, "
                            f"{emitted.name()} was sent instead")
                 emitted.fate["emitted"] = (run.stream, position)
             if fill is not None:
                 if certain_holder is not None:
-                    r.fail(f"{where}: filled, but {certain_holder.name()} committed before "
+                    r.fail(f"{where()}: filled, but {certain_holder.name()} committed before "
                            f"the earliest fill decision (cycle {dec_lo})")
                 r.check(dec_lo <= fill.first,
                         lambda: f"{fill.name()}: fill sent at cycle {fill.first}, "
@@ -1112,6 +1366,9 @@ class Model:
             rel_hi = outputs[0].first - RELEASE_LEAD if outputs else INFINITY
             releasable_hi = certain_holder.fate["commit"][1] if certain_holder else dec_hi
             run.release[position] = (rel_lo, rel_hi)
+            # Surely releasable once the position before has surely left
+            releasable_by = max(left_by, releasable_hi)
+            run.releasable_by[position] = releasable_by
             rel_lo_previous = rel_lo
             holder_release = (max(emitted.fate["commit"][0], rel_lo), rel_hi) if emitted else None
 
@@ -1126,13 +1383,14 @@ class Model:
                     run, packet, dec_lo, emitted, holder_release)
 
             # Consecutive output and the must-send frontier
-            may_discard = self.disabled_after(period, segment.port, rel_lo)
+            may_discard = not enabled[segment.port] and \
+                self.disabled_after(period, segment.port, rel_lo)
             required = required and releasable_hi < end_limit and position <= run.end \
                 and not may_discard
             if outputs:
                 r.passed += 1
                 if gap is not None:
-                    r.fail(f"{where}: sent after a gap at seq {gap & MASK32:#x}")
+                    r.fail(f"{where()}: sent after a gap at seq {gap & MASK32:#x}")
                     gap = None
             else:
                 if may_discard:
@@ -1141,13 +1399,25 @@ class Model:
                         if not packet.framing_fault and packet.fate["commit"][0] < dec_hi:
                             packet.fate["discarded"] = True
                 elif required:
-                    r.fail(f"{where}: never sent although releasable by cycle {releasable_hi}")
+                    r.fail(f"{where()}: never sent although releasable by cycle {releasable_hi}")
                 elif gap is None:
                     gap = position
                 # Still held when the log ends, or lost in a reset
                 for packet in packets:
                     if not packet.framing_fault and packet.fate["commit"][0] < dec_hi:
                         packet.fate["pending"] = True
+
+            # A disabled output picks every release, so a position that was
+            # surely releasable there and never sent has surely been discarded
+            discard_by = releasable_by + DISCARD_SLACK
+            if outputs:
+                left_by = rel_hi
+            elif may_discard and position <= run.end and discard_by < period_end and \
+                    self.surely_disabled(period, segment.port, releasable_by, discard_by):
+                left_by = discard_by
+                run.discarded_by[position] = discard_by
+            else:
+                left_by = INFINITY
             position += 1
         run.last_position = last
 
@@ -1177,12 +1447,11 @@ class Model:
 
     def check_output(self, period, run, segment, position, output, packet, size):
         r = self.results
-        flags = packet.flags if packet is not None else 0
-        expected = output_header(run.config["version"], segment.source, segment.group, size,
-                                 position & MASK32, flags, packet is None, segment.dest,
-                                 segment.epoch)
         if packet is None and not output.fill:
             return
+        flags = packet.flags if packet is not None else 0
+        expected = self.expected_header(run.config["version"], segment, size, position & MASK32,
+                                        flags, packet is None)
         if output.cut:
             r.check(output.last < period.end + 2 and period.end != INFINITY,
                     lambda: f"{output.name()}: cut short with no reset")
@@ -1198,6 +1467,25 @@ class Model:
         if packet is None:
             r.check(output.crc == fill_crc(size),
                     lambda: f"{output.name()}: fill payload is not zero")
+
+    def expected_header(self, version, segment, size, seq, flags, fill):
+        """output_header, from a cached part per route and a ones'-complement
+        sum that is folded once at the end, which gives the same checksum."""
+        key = (version, segment.source, segment.group, size, segment.dest, segment.epoch)
+        cache = self.__dict__.setdefault("header_parts", {})
+        if key not in cache:
+            template = output_header(*key[:4], 0, 0, 0, *key[4:])
+            words = header_words(template)
+            words[2] = words[3] = words[4] = words[5] = 0
+            cache[key] = (template[:4], template[12:], sum(words))
+        head, tail, total = cache[key]
+        flag_byte = ((flags & 0x7F) << 1) | int(bool(fill))
+        total += (seq >> 16) + (seq & 0xFFFF) + (flag_byte << 8)
+        while total > 0xFFFF:
+            total = (total & 0xFFFF) + (total >> 16)
+        check = (~total) & 0xFFFF
+        return head + seq.to_bytes(4, "big") + bytes((flag_byte, 0)) + \
+            check.to_bytes(2, "big") + tail
 
     def drop_causes(self, run, packet, dec_lo, holder, holder_release):
         l_lo, l_hi = packet.fate["lookup"]
@@ -1228,7 +1516,7 @@ class Model:
             passed_lo = commit.arm
             passed_hi = commit.arm
             for stream in commit.active_streams:
-                runs = [run for run in period.runs.get(stream, []) if run.arm <= commit.arm]
+                runs = self.runs_armed(period, stream, commit.arm)
                 if not runs:
                     continue
                 run = runs[-1]
@@ -1253,8 +1541,11 @@ class Model:
     # Slot pressure -------------------------------------------------------------------
     def register_low(self, period, address, start, end):
         value = RESET_VALUES[address]
+        history = period.history.get(address)
+        if not history:
+            return value
         low = None
-        for t, v in period.history.get(address, []):
+        for t, v in history:
             if t <= start:
                 value = v
             elif t <= end:
@@ -1264,45 +1555,191 @@ class Model:
     def slot_pressure_pass(self, period):
         """Flag packets that may have been refused a slot: the stream, its output
         or the whole buffer may have been at its cap during the admission bound."""
-        intervals = {kind: defaultdict(list) for kind in ("stream", "port", "all")}
+        # Slot intervals from the lookup to the free, per stream, output and in all
+        intervals = {kind: defaultdict(lambda: ([], [])) for kind in ("stream", "port", "all")}
         owners = []
+        all_starts, all_ends = intervals["all"][0]
         for stream, runs in period.runs.items():
+            stream_starts, stream_ends = intervals["stream"][stream]
             for run in runs:
+                single = run.segments[0].port if len(run.segments) == 1 else None
                 for packet in run.packets:
                     position = unwrap(packet.seq, run.start)
-                    port = run.segment(position).port
+                    port = run.segment(position).port if single is None else single
                     # Not sent: dropped by the time its position left, or
                     # still held if the position never left
-                    free = packet.fate["commit"][1] if run.outputs.get(position) else INFINITY
-                    for output in run.outputs.get(position, []):
-                        if self.matches(packet, output, period):
-                            free = output.last
-                    start = packet.fate["lookup"][0]
-                    for kind, key in (("stream", stream), ("port", port), ("all", 0)):
-                        intervals[kind][key].append((start, free))
+                    outputs = run.outputs.get(position)
+                    fate = packet.fate
+                    free = INFINITY
+                    if outputs:
+                        free = fate["commit"][1]
+                        for output in outputs:
+                            if self.matches(packet, output, period):
+                                free = output.last
+                    start = fate["lookup"][0]
+                    stream_starts.append(start)
+                    stream_ends.append(free)
+                    port_starts, port_ends = intervals["port"][port]
+                    port_starts.append(start)
+                    port_ends.append(free)
+                    all_starts.append(start)
+                    all_ends.append(free)
                     owners.append((packet, stream, port))
-        sorted_sets = {}
-        for kind, table in intervals.items():
-            for key, items in table.items():
-                starts = sorted(s for s, _ in items)
-                sorted_sets[(kind, key)] = (starts, sorted(e for _, e in items))
-
-        def overlapping(kind, key, start, end):
-            starts, ends = sorted_sets[(kind, key)]
-            return bisect.bisect_right(starts, end) - bisect.bisect_left(ends, start)
-
+        for table in intervals.values():
+            for starts, ends in table.values():
+                starts.sort()
+                ends.sort()
+        left = bisect.bisect_left
+        right = bisect.bisect_right
+        by_stream = intervals["stream"]
+        by_port = intervals["port"]
+        fixed = not any(period.history.get(address)
+                        for address in (REG_ADMIT, REG_STREAM_CAP, REG_OUTPUT_CAP))
+        stream_cap = RESET_VALUES[REG_STREAM_CAP]
+        output_cap = RESET_VALUES[REG_OUTPUT_CAP]
+        admit = RESET_VALUES[REG_ADMIT]
         for packet, stream, port in owners:
-            start = packet.fate["lookup"][0]
-            admit = self.register_low(period, REG_ADMIT, start, start + 1)
-            end = max(packet.fate["lookup"][1] + admit, packet.fate["commit"][0])
-            stream_cap = self.register_low(period, REG_STREAM_CAP, start, end)
-            output_cap = self.register_low(period, REG_OUTPUT_CAP, start, end)
+            lookup = packet.fate["lookup"]
+            start = lookup[0]
+            if not fixed:
+                admit = self.register_low(period, REG_ADMIT, start, start + 1)
+            end = max(lookup[1] + admit, packet.fate["commit"][0])
+            if not fixed:
+                stream_cap = self.register_low(period, REG_STREAM_CAP, start, end)
+                output_cap = self.register_low(period, REG_OUTPUT_CAP, start, end)
             # The packet's own interval is among those counted
-            pressure = overlapping("stream", stream, start, end) > stream_cap or \
-                overlapping("port", port, start, end) > output_cap or \
-                overlapping("all", 0, start, end) > NUM_SLOTS
-            if pressure:
+            starts, ends = by_stream[stream]
+            if right(starts, end) - left(ends, start) > stream_cap:
                 packet.fate["slot_pressure"] = True
+                continue
+            starts, ends = by_port[port]
+            if right(starts, end) - left(ends, start) > output_cap:
+                packet.fate["slot_pressure"] = True
+                continue
+            if right(all_starts, end) - left(all_ends, start) > NUM_SLOTS:
+                packet.fate["slot_pressure"] = True
+
+    # -------------------------------------------------------------------------
+    # Output stall: tready from the stimulus, tvalid from the output packets
+    # -------------------------------------------------------------------------
+    def stall_pass(self):
+        r = self.results
+        self.ready = ReadyPattern(self.commands, self.end_cycle + 1)
+        resets = sorted(self.log.resets)
+        for port in range(NUM_PORTS):
+            outputs = sorted((o for o in self.log.outputs if o.port == port), key=lambda o: o.first)
+            firsts = [o.first for o in outputs]
+
+            # Every beat moves in a tready cycle, and tvalid stays high from
+            # the header to tlast, so a packet spans exactly BEATS such cycles
+            for output in outputs:
+                if output.cut:
+                    continue
+                high = output.last - output.first + 1 - \
+                    self.ready.low_count(port, output.first, output.last)
+                r.check(high == output.beats and self.ready.is_high(port, output.first),
+                        lambda: f"{output.name()}: {output.beats} beats from cycle "
+                        f"{output.first} to {output.last}, which hold {high} cycles of "
+                        f"tready high in the stimulus")
+
+            certain, possible = [], []
+            for first, last in self.ready.low[port]:
+                for a, b in self.outside_resets(first, min(last, self.end_cycle), resets):
+                    self.classify_stall(port, a, b, outputs, firsts, certain, possible)
+            self.stalls[port] = (certain, possible)
+        if self.stall_kinds:
+            r.measures["tready low past STALL_LIMIT"] = ", ".join(
+                f"{count} {kind}" for kind, count in sorted(self.stall_kinds.items()))
+        self.check_stall_reads()
+
+    @staticmethod
+    def outside_resets(first, last, resets):
+        """first..last split around the reset periods."""
+        pieces = []
+        for start, end in resets:
+            if start > last or end <= first:
+                continue
+            if start > first:
+                pieces.append((first, start - 1))
+            first = end
+        if first <= last:
+            pieces.append((first, last))
+        return pieces
+
+    def classify_stall(self, port, a, b, outputs, firsts, certain, possible):
+        """Stall of one run a..b of tready low, from tvalid around it. tvalid is
+        known high from a when a packet is in progress, and from the cycle its
+        header surely waited when the run ends at a header. A tready cycle
+        with no beat after the run shows tvalid low in all of the run."""
+        period = self.period_at(a)
+        limit = RESET_VALUES[REG_STALL_LIMIT]
+        limits = []
+        for t, value in period.history.get(REG_STALL_LIMIT, []):
+            if t + APB_EFFECT_MAX <= a:
+                limit = value
+            elif t <= b:
+                limits.append(value)
+        begin = a + min([limit] + limits)
+        if begin > b:
+            return
+
+        after = b + 1
+        index = bisect.bisect_right(firsts, after) - 1
+        output = outputs[index] if index >= 0 else None
+        in_reset = any(start <= after < end for start, end in self.log.resets)
+        valid_from = INFINITY
+        if after > self.end_cycle or in_reset or (output is not None and output.cut and
+                                                  output.first <= b):
+            kind = "open at the end of the log or a reset"
+        elif output is None or output.last < after:
+            self.stall_kinds["no stall, tvalid low"] += 1
+            return
+        elif output.first < after:
+            kind = "inside a packet"
+            valid_from = a
+        else:
+            kind = "open before a header"
+            owner = self.output_owner.get(id(output))
+            if owner is not None:
+                run, position = owner
+                waits = run.releasable_by.get(position, INFINITY) + PRESENT_SLACK
+                if waits + limit <= b:
+                    kind = "before a header that surely waited"
+                    valid_from = max(a, waits)
+
+        possible.append((begin, b))
+        certain_begin = valid_from + limit
+        if not limits and certain_begin <= b:
+            certain.append((certain_begin, b))
+            self.irq_events.append((IRQ_STALL, begin, certain_begin + STALL_SLACK, True))
+        else:
+            if limits:
+                kind = "open, STALL_LIMIT written"
+            self.irq_events.append((IRQ_STALL, begin, b + STALL_SLACK, False))
+        self.stall_kinds[kind] += 1
+
+    def check_stall_reads(self):
+        r = self.results
+        decided = 0
+        for period_index, time, value, line in self.stall_reads:
+            where = f"OUTPUT_STALL {value:#x} read at cycle {time} (log line {line})"
+            r.check(value >> NUM_PORTS == 0, lambda: f"{where}: bits above the outputs set")
+            for port in range(NUM_PORTS):
+                certain, possible = self.stalls[port]
+                window = (time - STALL_SLACK, time)
+                surely = any(first <= window[0] and window[1] <= last for first, last in certain)
+                maybe = any(first <= window[1] and window[0] <= last for first, last in possible)
+                seen = value >> port & 1
+                decided += surely or not maybe
+                if surely:
+                    r.check(seen, lambda: f"{where}: output {port} clear, but tvalid has been "
+                            f"high with tready low for more than STALL_LIMIT cycles")
+                elif not maybe:
+                    r.check(not seen, lambda: f"{where}: output {port} set, but it cannot "
+                            f"have been stalled")
+        if self.stall_reads:
+            r.measures["OUTPUT_STALL bits fixed by the tready pattern"] = \
+                f"{decided} of {NUM_PORTS * len(self.stall_reads)}"
 
     # -------------------------------------------------------------------------
     # Accounting: every packet sent once or counted, counters and IRQ_STATUS
@@ -1357,9 +1794,18 @@ class Model:
             run, position, output, dec_lo, _ = record
             rel_lo = run.release.get(position, (dec_lo, None))[0]
             self.counted_events.append((FILLS, min(rel_lo, output.first), output.last, True))
+        if self.discards:
+            fixed = sum(1 for run, position, _ in self.discards
+                        if position in run.discarded_by
+                        or any(p > position for p in run.outputs))
+            self.results.measures["discarded positions counted by a known cycle"] = \
+                f"{fixed} of {len(self.discards)}"
         for run, position, rel_lo in self.discards:
-            # Certain once a later position of the stream has been sent
+            # Certain once a later position of the stream has been sent, or
+            # once the position was surely picked at the disabled output
             later = [o[0].first for p, o in run.outputs.items() if p > position]
+            if position in run.discarded_by:
+                later.append(run.discarded_by[position])
             if later:
                 self.counted_events.append((DISCARDED, rel_lo, min(later), True))
             else:
@@ -1489,8 +1935,6 @@ class Model:
                         certain = True
                     if t_hi > since - COUNT_SLACK and t_lo < time + COUNT_SLACK:
                         possible = True
-                if bit == IRQ_STALL:
-                    possible = True
                 seen = value >> bit & 1
                 if certain:
                     r.check(seen,
