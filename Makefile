@@ -28,10 +28,18 @@ UNIT_TESTS  := buffer stream remap_ctrl
 TOP_TESTS   := $(shell cat dv/tests/top_tests.txt 2>/dev/null | sed -e 's/#.*//' | xargs)
 KNOWN_FAIL  := dv/tests/known_failures.txt
 
-.PHONY: all ci lint test elab coverage formal mutants one synth pnr model format clean
+.PHONY: all ci ci-test ci-coverage ci-formal ci-mutants lint test elab coverage formal mutants one synth pnr model format clean
 all: lint test elab
 
-ci: lint test elab coverage formal mutants
+# lint and elab first, then the four long checks side by side on one job
+# server. Each check prints its own summary, and every one runs to the end.
+ci:
+	@$(MAKE) --no-print-directory lint elab
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=recurse ci-test ci-coverage \
+	  ci-formal ci-mutants
+
+ci-test ci-coverage ci-formal ci-mutants:
+	@$(MAKE) --no-print-directory $(patsubst ci-%,%,$@)
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on every shipped build
@@ -65,11 +73,17 @@ elab:
 # Simulation tests
 # -----------------------------------------------------------------------------
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/test/unit_$(t).result)
-TOP_RESULTS  := $(foreach t,$(TOP_TESTS),$(BUILD)/test/top_$(t).result)
+# The longest runs start first, because they set the length of a parallel run
+LONG_TESTS   := target4 target1 review_r5_stall corner_stall target4_short
+TOP_ORDER    := $(foreach t,$(LONG_TESTS),$(filter $(t),$(TOP_TESTS))) \
+                $(filter-out $(LONG_TESTS),$(TOP_TESTS))
+TOP_RESULTS  := $(foreach t,$(TOP_ORDER),$(BUILD)/test/top_$(t).result)
+# A call from make ci shares its job server, a call on its own takes JOBS
+SUB_JOBS      = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 test:
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_RESULTS) $(TOP_RESULTS) || true
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(TOP_RESULTS) $(UNIT_RESULTS) || true
 	@scripts/summary.sh test $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
 
 # A result file holds PASS or FAIL and the reason, and is always written.
@@ -99,7 +113,7 @@ $(BUILD)/test/top_%.result:
 # -----------------------------------------------------------------------------
 coverage:
 	@mkdir -p $(BUILD)/coverage
-	scripts/coverage.sh $(BUILD)/coverage
+	JOBS=$(JOBS) scripts/coverage.sh $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
 # Formal proofs at the small size

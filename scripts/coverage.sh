@@ -10,9 +10,10 @@ cd "$root"
 mkdir -p "$build"
 
 goal=${COVERAGE_GOAL:-90}
+jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
 verilator_flags=(--binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
-                 -O2 --x-assign unique --x-initial unique -j "$(nproc)")
+                 -O2 --x-assign unique --x-initial unique -j "$jobs")
 runs=()
 
 # Unit testbenches
@@ -46,7 +47,7 @@ run_top() {
 for name in $(sed -e 's/#.*//' dv/tests/top_tests.txt | xargs); do
   [[ "$long_runs" == *" $name "* ]] && continue
   run_top "$name" &
-  while (( $(jobs -rp | wc -l) >= $(nproc) )); do
+  while (( $(jobs -rp | wc -l) >= jobs )); do
     wait -n
   done
   runs+=("$build/top_$name/coverage.dat")
