@@ -28,7 +28,7 @@ UNIT_TESTS  := buffer stream remap_ctrl
 TOP_TESTS   := $(shell cat dv/tests/top_tests.txt 2>/dev/null | sed -e 's/#.*//' | xargs)
 KNOWN_FAIL  := dv/tests/known_failures.txt
 
-.PHONY: all ci ci-test ci-coverage ci-formal ci-mutants lint test elab coverage formal mutants one synth pnr model format clean
+.PHONY: all ci ci-test ci-coverage ci-formal ci-mutants lint test elab coverage formal mutants one synth eq gls pnr model format clean
 all: lint test elab
 
 # lint and elab first, then the four long checks side by side on one job
@@ -140,12 +140,63 @@ one:
 SYN_LIBS := $(PDK_CELLS)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
             $(foreach m,$(SRAM_MACROS),$(PDK_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
 SYN_LEF  := $(PDK_CELLS)/lef/sg13g2_tech.lef
+# Units kept as modules of the netlist, for figures and checks per unit
+SYN_UNITS := cpr_ingress cpr_remap cpr_stream cpr_buffer cpr_egress cpr_ctrl
 
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(call syn_run,$(RTL_F),cpr_top,syn/cpr_top.sdc,$(BUILD)/synth/cpr_top.v,$(BUILD)/synth/stat.txt,$(BUILD)/synth/synth.log,$(SYN_LIBS),$(SYN_LEF),-D CPR_SRAM_MACROS) \
 	  || { tail -40 $(BUILD)/synth/synth.log; exit 1; }
 	@grep -E '$(SYN_FIGURES)' $(BUILD)/synth/synth.log || { echo "synth: no figures in the log"; exit 1; }
+	$(PYTHON) scripts/netlist_units.py $(BUILD)/synth/cpr_top.v $(SYN_LIBS) | tee $(BUILD)/synth/units.txt
+
+# -----------------------------------------------------------------------------
+# Equivalence of a netlist with the RTL
+# -----------------------------------------------------------------------------
+# The synthesized netlist is checked by default, with the hints of its run.
+# A routed netlist is checked with EQ_NETLIST set to it and EQ_HINTS to the
+# hints of the synthesis that the layout started from, for example
+# EQ_NETLIST=$(PNR_DIR)/flow/results/ihp-sg13g2/cpr_top/base/6_final.v
+# EQ_HINTS=$(PNR_DIR)/hints EQ_DIR=$(BUILD)/eq_routed.
+EQ_NETLIST ?= $(BUILD)/synth/cpr_top.v
+EQ_HINTS   ?= $(wildcard $(dir $(EQ_NETLIST))hints)
+EQ_DIR     ?= $(BUILD)/eq
+
+eq:
+	@[[ -f $(EQ_NETLIST) ]] || { echo "eq: no netlist $(EQ_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(EQ_DIR)
+	$(call eq_ref,$(RTL_F),cpr_top,$(SYN_LIBS),-D CPR_SRAM_MACROS,$(EQ_DIR)/ref.v,$(EQ_DIR)/ref.log) \
+	  || { cat $(EQ_DIR)/ref.log; exit 1; }
+	$(call eq_run,$(EQ_DIR),$(EQ_DIR)/ref.v,$(EQ_NETLIST),$(EQ_HINTS),cpr_top,$(SYN_LIBS),$(EQ_DIR)/eq.log) \
+	  || { tail -30 $(EQ_DIR)/eq.log; echo "eq: failed"; exit 1; }
+	@echo "eq: passed"
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of a netlist from unknown values
+# -----------------------------------------------------------------------------
+# The testbench runs in four states without its bound RTL checkers, with the
+# cell and SRAM models of the kit and without timing. Its own port checks, a
+# check that every control output is known out of reset, and the reference
+# model decide the test.
+GLS_TEST    ?= smoke
+GLS_NETLIST ?= $(BUILD)/synth/cpr_top.v
+GLS_DIR      = $(BUILD)/gls/$(GLS_TEST)
+GLS_MODELS  := $(PDK_CELLS)/verilog/sg13g2_stdcell.v $(PDK_CELLS)/verilog/sg13g2_udp.v $(MACRO_MODELS) \
+               $(PDK_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+               $(PDK_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
+gls:
+	@[[ -f $(GLS_NETLIST) ]] || { echo "gls: no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@d=$(GLS_DIR); rm -rf $$d; mkdir -p $$d; \
+	 sed '/^-f rtl\//d' dv/tb/tb.f > $$d/tb.f; cat dv/gls/gls.f >> $$d/tb.f; \
+	 if [[ -f dv/tests/cases/$(GLS_TEST).stim ]]; then cp dv/tests/cases/$(GLS_TEST).stim $$d/test.stim; \
+	 else $(PYTHON) dv/model/cpr_stim.py $(GLS_TEST) --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
+	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $(GLS_TEST) no stimulus (see $$d/stim.log)" > $$d/result; \
+	 elif ! $(call sim_gls,$$d/tb.f,$(GLS_NETLIST),$(GLS_MODELS),FUNCTIONAL,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log); then \
+	   echo "FAIL $(GLS_TEST) simulator exit (see $$d/sim.log)" > $$d/result; \
+	 else $(PYTHON) dv/model/cpr_compare.py $(GLS_TEST) --stim $$d/test.stim --log $$d/observed.log > $$d/compare.log 2>&1; \
+	   scripts/verdict.sh $(GLS_TEST) $$d/compare.log > $$d/result; fi; \
+	 grep -h 'cpr_known_check' $$d/sim.log; cat $$d/result; grep -q '^PASS' $$d/result
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)
@@ -160,3 +211,23 @@ format:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Layout: synthesis, then placement and routing by the OpenROAD flow
+# -----------------------------------------------------------------------------
+# A reduced core is laid out with the same settings, for example with
+# PNR_TOP=cpr_core PNR_PARAMS='-G NUM_STREAMS=16'
+# PNR_VARS='DIE_AREA="0 0 3000 3000" CORE_AREA="20 20 2980 2980"'.
+PNR_TOP    ?= cpr_top
+PNR_PARAMS ?=
+PNR_VARS   ?=
+PNR_DIR     = $(BUILD)/pnr/$(PNR_TOP)
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	$(call syn_run,$(RTL_F),$(PNR_TOP),syn/cpr_top.sdc,$(PNR_DIR)/$(PNR_TOP).v,$(PNR_DIR)/stat.txt,$(PNR_DIR)/synth.log,$(SYN_LIBS),$(SYN_LEF),-D CPR_SRAM_MACROS $(PNR_PARAMS)) \
+	  || { tail -40 $(PNR_DIR)/synth.log; exit 1; }
+	@grep -E '$(SYN_FIGURES)' $(PNR_DIR)/synth.log
+	$(call pnr_run,syn/config.mk,$(PNR_DIR)/$(PNR_TOP).v,$(PNR_DIR)/flow,$(PNR_DIR)/flow.log,DESIGN_NAME=$(PNR_TOP) $(PNR_VARS)) \
+	  || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)/flow

@@ -160,6 +160,67 @@ a free was asked for it and its staged writes are complete, that is when its
 last beat has been written or a release_slot token of its write port has
 passed. Frees that arrive together wait in short queues.
 
+The FIFOs of the packet path are listed below with the reason for each depth.
+Staging FIFOs follow from the bank schedule, in which a port waits at most
+seven cycles for its bank, and the others from the latency that they cover.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 60
+
+   * - FIFO
+     - Width
+     - Depth
+     - Reason
+   * - Ingress FIFO (cpr_ingress)
+     - 258
+     - 16
+     - Payload beats arrive at one per cycle while the header is checked in
+       two stages, looked up and granted a slot, the last two taken
+       round-robin over the inputs. Beats also wait here while the write
+       staging is full after a bank wait. The depth must be a power of two
+       for the index arithmetic.
+   * - Packet records (cpr_ingress)
+     - 102
+     - 4
+     - One record per packet from its header beat until its last beat is
+       drained. The check, lookup, slot and drain steps each have a pointer,
+       so four packets can be at different steps at once.
+   * - Write staging (cpr_buffer, per write port)
+     - 271
+     - 8
+     - The head waits up to seven cycles for its bank while beats arrive at
+       one per cycle, and once aligned the port moves one beat per cycle. A
+       backlog of seven fits with write_ready still high.
+   * - Read staging (cpr_buffer, per read port)
+     - 13
+     - 8
+     - As for the write staging, for read requests.
+   * - Output FIFO (cpr_egress)
+     - 263
+     - 16
+     - An entry is allocated when its read is taken and filled at most 11
+       cycles later (bank wait 7, read pipeline 3, FIFO write 1). Eleven
+       reads in flight and the header entry need 12 entries, and sixteen is
+       the next power of two.
+   * - Read tags (cpr_egress)
+     - 14
+     - 32
+     - One tag per read in flight: 16 for reads with FIFO credit, and 16 for
+       the reads of a dropped packet, which take no FIFO entry.
+   * - Descriptor queue (cpr_egress)
+     - 86
+     - 2
+     - The packet being read and the next one, so the next packet is picked
+       while the current one is read.
+   * - Free queue (cpr_egress)
+     - 8
+     - 8
+     - Up to two frees enter in a cycle and one leaves. The count of queued
+       frees and of those that started packets still owe must be five or
+       less for a packet to start, so the two entries of one cycle always
+       find room.
+
 6 Stores
 ========
 
@@ -325,6 +386,90 @@ its share in its own tests.
 =========================
 
 Wide registers load only when their data is valid, so idle buses do not
-toggle and synthesis can gate their clocks. A RAM is enabled only in a cycle
-that uses it. Fill payloads are zero, and idle output data holds its last
-value. No counter or scan is wider than it needs to be.
+toggle. Synthesis turns every enable shared by eight or more register bits
+into an integrated clock gate (sg13g2_lgcp_1), so most registers are clocked
+only in the cycles in which they load. The reset input is timed for this
+reason, because an enable on an untimed path keeps its multiplexer. A RAM is
+enabled only in a cycle that uses it. Fill payloads are zero, and idle output
+data holds its last value. No counter or scan is wider than it needs to be.
+
+13 Layout
+=========
+
+The block is placed and routed by the OpenROAD flow for IHP SG13G2, starting
+from the synthesized netlist (make pnr). The settings are kept in
+syn/config.mk, the constraints in syn/cpr_layout.sdc and the supply grid in
+syn/cpr_pdn.tcl.
+
+13.1 Floorplan
+--------------
+
+The die is 4,740 um square, and the core lies 20 um inside it to leave room
+for the supply ring. The macro placer of the flow places the 36 SRAM macros.
+It leaves a channel of 40 um at the pin edge of every macro and about 2 um at
+the other edges. Rows are cut 40 um around each macro. Cells are spread to a
+placement density of 0.60.
+
+13.2 Supply grid
+----------------
+
+The SRAM macros bring VDD!, VDDARRAY! and VSS! up as vertical Metal4 pins.
+Metal5 straps across each macro join VDD! and VDDARRAY! to VDD and VSS! to
+VSS, and vias take them up to the TopMetal1 straps of the core grid. The
+straps of the grid are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Straps
+     - Width
+     - Pitch
+     - Connects to
+   * - Metal1 rails
+     - 0.44 um
+     - row
+     - TopMetal1
+   * - TopMetal1, vertical
+     - 2.2 um
+     - 75.6 um
+     - TopMetal2, ring
+   * - TopMetal2, horizontal
+     - 2.2 um
+     - 75.6 um
+     - ring
+   * - Metal5 over macros
+     - 2.0 um
+     - 20 um
+     - Metal4 pins, TopMetal1
+   * - Ring, TopMetal1 and TopMetal2
+     - 5.0 um
+     - one pair
+     - core grid
+
+13.3 Constraints
+----------------
+
+The layout is timed at a slow corner (1.08 V, 125 C) and a fast corner
+(1.32 V, -40 C for the cells and -55 C for the SRAM macros). The reset input
+is timed like every other input, and its buffer tree is built by the flow.
+There are no timing exceptions. The constraints are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Constraint
+     - Value
+   * - Clock period
+     - 15.625 ns
+   * - Clock uncertainty
+     - 0.30 ns for setup, 0.05 ns for hold
+   * - Hold margin of the repairs
+     - 0.2 ns
+   * - Input delay, every input but clk
+     - 4.5 ns maximum, 0.5 ns minimum
+   * - Output delay
+     - 4.5 ns maximum, 0.0 ns minimum
+   * - Input transition, output load
+     - 0.2 ns, 10 fF

@@ -24,7 +24,9 @@ set_output_delay -min $output_delay_min -clock clk $data_outputs
 set_input_transition $input_transition [all_inputs]
 set_load $output_load $data_outputs
 
-# Reset is synchronised outside the block and reaches the registers through a
-# buffer tree that is only built in layout, so it is not timed before placement.
+# Reset is synchronised outside the block and timed like any other input. A
+# false path here would also cover every enable that reset forces, and an
+# enable on an untimed path keeps its multiplexer instead of a clock gate.
+# Its buffer tree is left to layout.
 set_input_delay -max $input_delay_max -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+set_input_delay -min $input_delay_min -clock clk [get_ports rst_n]
