@@ -6,9 +6,11 @@ Campobasso-PR Formal Proofs
 =======
 
 The proofs run with SymbiYosys at the small build of the core (NUM_PORTS 2,
-NUM_STREAMS 4, WINDOW 4, NUM_SLOTS 8). Each proof takes one unit, the free
-list of cpr_buffer or cpr_stream, with its neighbours replaced by free inputs
-under assumptions that state their interface contracts. The properties are
+NUM_STREAMS 4, WINDOW 4, NUM_SLOTS 8). The proofs of sections 3 and 4 take
+one unit, the free list of cpr_buffer or cpr_stream, with its neighbours
+replaced by free inputs under assumptions that state their interface
+contracts. Those of sections 7 and 8 take the whole core, with some units or
+RAMs cut in the same way. The properties are
 immediate assertions in a harness module under formal/, with helper registers
 for history. The interface-level properties are also written as concurrent
 SVA in the bound checkers under rtl/check/, which run in every simulation.
@@ -23,12 +25,16 @@ reported as a known failure with its reason and is not counted.
 =========
 
 The table below lists each proof as measured by formal/run.sh, the script
-that `make formal` calls, with FORMAL_JOBS=2. An unbounded proof holds at every depth. A cover task passes
+that `make formal` calls, with FORMAL_JOBS=2. An unbounded proof holds at every depth.
+A bounded task holds in every cycle up to the stated depth from reset and
+says nothing beyond it. A cover task passes
 when every cover statement is reached within the stated number of cycles from
 reset.
 
-The whole run took 6 minutes 43 seconds of wall time on two cores and ended
-with 3 passed, 0 failed and 1 known failure.
+The last whole run of `make formal` took 15 minutes 26 seconds of wall time
+with FORMAL_JOBS=2 on a loaded 8-core machine (23 minutes of processor
+time) and ended with 10 passed and 0 failed. A proof is stopped after 1,500 s
+and then counts as failed. The run times in the table are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -44,26 +50,62 @@ with 3 passed, 0 failed and 1 known failure.
      - free list, section 3
      - smtbmc, bitwuzla
      - unbounded, k-induction with k = 2
-     - 10 s
+     - 6 s
      - pass
    * - freelist_cover
      - free list reachability, section 3
      - smtbmc, bitwuzla
      - cover, 20 cycles
-     - 14 s
+     - 8 s
      - pass
-   * - stream_prove
-     - stream order, drops, epochs and answers, sections 4.2 and 4.3
-     - smtbmc, yices
-     - unbounded, k-induction with k = 2
-     - 402 s
-     - undecided at the 400 s limit, known failure
+   * - stream_bmc
+     - stream commit answers, early check, flushes and attach, section 4.5
+     - abc bmc3
+     - bounded, 10 cycles
+     - 26 s
+     - pass
    * - stream_cover
      - stream reachability, section 4.4
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - cover, 15 cycles
-     - 379 s
+     - 156 s
      - pass
+   * - core_epoch
+     - arming, release route and epoch, header rewrite, section 8
+     - abc bmc3
+     - bounded, 21 cycles
+     - 269 s
+     - pass
+   * - core_fill
+     - fill decision within T x TICK + 8 cycles of t_due, section 8
+     - abc bmc3
+     - bounded, 20 cycles
+     - 157 s
+     - pass
+   * - core_slots
+     - slot conservation, section 7
+     - abc bmc3
+     - bounded, 19 cycles
+     - 158 s
+     - pass
+   * - core_order
+     - consecutive output of the watched stream, section 7
+     - abc bmc3
+     - bounded, 26 cycles
+     - 51 s
+     - pass
+   * - core_drop
+     - late and duplicate packets never released or sent, section 7
+     - abc bmc3
+     - bounded, 24 cycles
+     - 403 s
+     - pass
+   * - core_reach
+     - covers of section 7.3 in one trace
+     - abc bmc3
+     - reach within 30 cycles
+     - 408 s
+     - pass, all reached by cycle 26
 
 3 Slot conservation
 ===================
@@ -180,6 +222,14 @@ the environment models. They also bound the sequence registers below 2^30,
 state that a stream attached nowhere holds nothing, and that a request or a
 releasable bit always names a head that is ready and not already in flight.
 
+The prove task still does not decide. Its induction step stayed open for
+400 s with yices at k = 2 and for 5 minutes with the sequence width cut to
+12 bits in a copy of the package. abc pdr had proved 99 of about 840
+assertions after 5.5 minutes, and on the properties alone after a signal
+correspondence pass (scorr) 7 of about 300 after 3 minutes. The task is kept in formal/stream/stream.sby but is not
+run by `make formal`, and the stream properties are proved only by the
+bounded run of section 4.5.
+
 4.4 Reachability
 ----------------
 
@@ -189,7 +239,29 @@ held release answer, a late, a duplicate and an overrun commit answer, an
 accepted flush and a table swap. The held release answer is first reached at
 cycle 14 from reset. A fill release answer was also asked for, but a run of
 nine minutes did not reach it within 16 cycles, so it is not part of the
-task (section 6).
+task (section 6). The task runs with smtbmc and bitwuzla. With yices it took
+379 s on an idle machine and ran past its 480 s limit on a loaded one.
+
+4.5 Bounded run
+---------------
+
+The bmc task (stream_bmc in `make formal`) checks every property of section
+4.2 in each of the first 10 cycles after reset with abc bmc3, in the
+environment of section 4.1. It leaves out the invariants of section 4.3,
+which only the induction step needs. The depth is set by the run time. Each
+cycle past the eighth took more than twice as long as the one before, and
+the eleventh did not finish in 3 minutes.
+
+By the latencies of the unit and its environment, the first commit answer
+comes at cycle 8 at the earliest: a shadow write, the arm, its two following
+steps in which lookups wait, a lookup, the commit and its event. The run
+therefore covers the commit verdicts, the early check, the flush answers and
+the attach step of the first commit. A release answer comes at cycle 13 at
+the earliest (the cover task first reaches a held one at cycle 14), so no
+formal run checks release order, fill identity or the route and epoch of a
+release in this harness. Those are asserted in simulation (section 5), and
+the route and epoch of a release are also checked at the core level
+(section 8).
 
 5 Checkers in simulation
 ========================
@@ -206,26 +278,38 @@ stream and sequence. The decision of a fill (G_exp, F and the flush point)
 is not visible on those interfaces, so the checker does not check that a
 late answer or a fill was decided, and it does not check flush answers.
 
+The properties of section 8 are asserted in two checkers. cpr_core_epoch_check,
+bound to cpr_core, asserts that every commit arms at the boundary of the
+arming rules and that E changes only at a swap, by one. For the head of each
+stream that becomes due while it is the head, it asserts that the head does
+not expire before T x TICK cycles after t_due and that it is decided within
+T x TICK + 128 cycles. The head check ends at a re-base, a change of T or
+TICK or a move of the head, and the upper bound is checked only for TICK up
+to 64, the prescaler the margin of the specification is stated for.
+cpr_egress_check asserts at every output that each header carries the
+sequence, fill flag, source, group, destination and epoch of its release
+answer, in answer order, while the output has stayed enabled since reset.
+
 6 Not covered
 =============
 
 The following were not proved, for the reasons given.
 
-* The stream properties of sections 4.2 and 4.3. The base case holds, but
-  the induction step did not decide within the run time with yices (k = 1
-  and k = 2), bitwuzla or boolector (k = 2), nor at two streams. The task
-  stays in the run as a known failure. Until it closes, the release
-  properties are checked only by cpr_core_check in simulation, and the
-  commit and flush answers only by the unit testbench.
+* The stream properties of sections 4.2 and 4.3 at every depth. The base
+  case holds, but the induction step did not decide within the run time with
+  yices (k = 1 and k = 2), bitwuzla or boolector (k = 2), nor at two streams
+  (section 4.3). The bounded run of section 4.5 stops before the first
+  release answer, so release order and fill identity are checked only by
+  cpr_core_check in simulation, and the commit and flush answers past cycle
+  10 only by the unit testbench.
 * Reachability of a fill release answer (section 4.4).
-* Hole fill within the timeout plus the bound of the specification (T x TICK
-  + 128 cycles after the position became due). With the G record behind a
-  cut, the expiry timing is free. With the real 1,024-entry record and a tick
-  of at least one cycle, the first fill lies beyond the depth that a bounded
-  run reaches in the time allowed. The bound is measured by the target 3
-  test instead.
-* The tick prescaler, the record write and read schedule and the re-base
-  hold of cpr_stream_expiry, for the same reason.
+* The fill bound past the depth of section 8, and the first fill beat at an
+  idle output within 24 cycles of the decision, which lies about 42 cycles
+  after reset at the earliest. The bound at the wire is measured by the
+  target 3 test, and the decision bound of a head is asserted in
+  cpr_core_epoch_check in every simulation.
+* Tick prescalers other than 2 and timeouts other than one tick. The record
+  write and read schedule is checked only for these settings (section 8).
 * Wrap-around of the 32-bit sequence space, and resets after the first.
 * Slot conservation of the whole cpr_buffer with its write and read stages.
   A bounded run of the whole buffer at the small size, with the banks cut,
@@ -234,6 +318,450 @@ The following were not proved, for the reasons given.
   on the write-stage contract of section 3, which is not proved.
 * Read after write per beat, which depends on ingress, stream and egress
   timing together. It is asserted in cpr_buffer_check in simulation.
-* cpr_remap, cpr_ingress, cpr_egress and cpr_ctrl. The remap side of epoch
-  atomicity (a lookup reads the copy its sequence selects) is an assumption
-  of the stream proof, not a proven property.
+* cpr_ingress and cpr_ctrl. The remap side of epoch atomicity (a lookup
+  reads the copy its sequence selects) is an assumption of the stream proof.
+  The core run of section 8 takes it from the remap itself, but for table
+  contents that agree with the route records only.
+
+7 Whole core
+============
+
+7.1 Environment
+---------------
+
+The harness (formal/core/cpr_core_formal.sv) instantiates cpr_core at the
+small build with every unit in place: ingress, remap, stream, buffer, egress
+and control. Its free inputs drive the packet inputs, the output tready and
+an APB4 master, and reset may be applied again in any cycle after the first.
+The harness reaches unit interfaces and a few registers of the free list, the
+ingress and the remap by hierarchical reference. The reductions below shorten
+the path from reset to the first output header to 22 cycles and keep the
+model small enough for a bounded run.
+
+* The table is written before the start. The proof script cuts the route
+  records of both copies and the read data of both table RAMs and drives
+  them from the harness. Entry e (source 0, group e) names stream e, a fixed
+  destination and an output chosen freely at reset and then held, in both
+  copies. Every stream is therefore attached from reset with NE = 0, and no
+  table write or commit is needed for the first routed packet.
+* The station sequence G is not valid until the first commit, which re-bases
+  it to B - 1. Fills decided by the timeout therefore follow a commit, and
+  fills forced by an overrun or a flush need none. This start (streams
+  attached, G not valid) is not reached by the real design, where the
+  commit that attaches a stream also re-bases G.
+* Table writes and commits run through the APB slave and the remap as
+  usual: the commit arms, waits for retire, swaps and advances the epoch.
+  The routes do not change, so attach, detach and move are not covered.
+* The table clear is a cut point held at its last index, so it ends one
+  cycle after reset.
+* Payload beats are zero and the packet banks are replaced by a model that
+  reads zero (formal/core/cpr_ram_formal.sv), so payload data is not
+  tracked. The G record keeps four words, which is exact for timeouts of one
+  and two ticks. The dirty vector keeps four entries
+  (formal/core/cpr_remap_dirty_formal.sv) and asserts that its set index is
+  below four.
+* The configuration struct is driven by the harness in place of the
+  registers: 256-byte payloads, the reset version, a tick prescaler of 2, a
+  timeout of 1 or 2 ticks, L of 1 to 3, J of 1 to L and an admission bound
+  of 0 to 63 cycles, chosen freely at reset and then held. Stream and output
+  caps (0 to 15) and the output enables change freely in every cycle.
+* Packets are a header and eight payload beats. Each input may send one
+  faulty packet: a header that fails the check, a partial tkeep, or a tlast
+  away from the ninth beat (truncated or oversized). The ingress checksum
+  sum is a cut point that equals 0xFFFF except for that fault, so the
+  checksum unit itself is not covered.
+* Header source is 0 and the group is 0 to 3. Sequence numbers and APB
+  boundaries lie within eight of zero (0 to 7 and 2^32 - 8 to 2^32 - 1), so
+  packets arrive on both sides of the 2^32 wrap of NE = 0.
+* The APB master writes only shadow entries 0 to 3, BOUNDARY and COMMAND
+  (commit, or flush of stream 0 to 7).
+* One stream, chosen by a free constant, is watched at the outputs.
+
+7.2 Properties
+--------------
+
+Slot conservation is stated over a state per slot that the harness keeps
+from the unit interfaces: free, being written by input p, held by stream k,
+or being read by output q, with a flag for a release token in the write
+staging and a flag for a free that the free list has not yet taken back. The
+following hold at every cycle:
+
+* a slot is free exactly when the free list holds it in the pool or as the
+  grant candidate, and it is waiting for its return exactly when the free
+  list has it freed or in the return stage;
+* a grant names a free slot;
+* write beats, a release token, a commit and its answer name a slot being
+  written by that input, with no token or free outstanding;
+* a bank write done with a token names a slot whose token is staged;
+* a release answer with a slot names a slot held by the released stream;
+* a read or a free from output q names a slot being read by q, or the slot
+  of the release answer of q in that cycle;
+* the free list returns only a slot whose free was asked.
+
+Order of the watched stream is checked at three points, each starting from
+sequence 0:
+
+* every release answer of the stream carries the next sequence, one past the
+  previous answer, and comes on the output that its route names;
+* every header of the stream that the egress writes to its output FIFO, and
+  every header at the output, carries the sequence one past the previous
+  one, real or fill, on the output of the stream;
+* after a cycle in which that output was disabled, the next header may skip
+  forward but never repeat or go back, because the output discards the
+  releases it takes while disabled.
+
+One input header of the watched stream, chosen freely, carries user flag
+value 1 (all others carry 0). The harness follows it to its slot grant and
+its commit answer. At each of three points (a real release answer naming its
+slot while the packet owns it, its header written to the output FIFO, and
+its header at the output) it asserts that the packet passes at most once,
+only after a held answer, with its own sequence, and never when its sequence
+had already been released before it arrived. A late or duplicate packet is
+therefore never released or sent. A fill header carries user flags zero.
+
+The same slot and output properties are concurrent assertions in
+cpr_core_check, at full size in every top-level test. There the outputs are
+checked against the release answers of each output: every header matches an
+answer with the same sequence, fill flag, source and group, in answer order,
+and an answer is skipped only if its output was disabled after it came. The
+release answers are checked against a reference window per stream, which
+makes them consecutive, and the commit answers against the same reference,
+so a late or duplicate packet is never held and never leaves.
+
+7.3 Reach
+---------
+
+Covers are turned into assertions of the reach task and found with the
+bounded engine. The cover task of formal/core/core.sby (smtbmc with
+bitwuzla) did not get past cycle 12 in four minutes, and btormc took 90 s to
+cycle 10, so neither is used. A reach run passes when the engine finds the trace. The table below
+gives the first cycle after reset at which each cover is reached, from one
+run per cover by hand with the macro REACH set to its index. The core_reach
+task of `make formal` asks for one trace that reaches all of them except
+those marked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 14 14
+
+   * - Index
+     - Cover
+     - First cycle
+     - In core_reach
+   * - 7
+     - a lookup answered late by the early check
+     - 6
+     - yes
+   * - 5
+     - a flush command accepted
+     - 7
+     - yes
+   * - 4
+     - a slot returned from being written, after a truncated packet
+     - 11
+     - yes
+   * - 6
+     - a commit answered late
+     - 18
+     - yes
+   * - 0
+     - a header of the watched stream at its output
+     - 22
+     - yes
+   * - 2
+     - a fill header of the watched stream at its output
+     - 22
+     - yes
+   * - 10
+     - a second release answer of the watched stream
+     - 23
+     - yes
+   * - 9
+     - a second header of the watched stream written to the output FIFO,
+       consecutive to the first
+     - 25
+     - yes
+   * - 11
+     - a real release answer of the tagged packet
+     - 23
+     - yes
+   * - 12
+     - the header of the tagged packet written to the output FIFO
+     - 25
+     - yes
+   * - 3
+     - the tagged packet at the output
+     - not by 28
+     - no
+   * - 1
+     - a second header of the watched stream at the output
+     - not by 28
+     - no
+   * - 8
+     - two headers at each output
+     - not run
+     - no
+
+7.4 Results
+-----------
+
+The runs are listed below with their wall time on the loaded build machine,
+model build included. core_order, core_drop, core_slots and core_reach are
+entries of formal/run.sh (`make formal`). The depth of each bounded task is
+the largest that finished within about six minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 12 22 10 12
+
+   * - Proof
+     - Properties
+     - Engine
+     - Kind and depth
+     - Run time
+     - Result
+   * - core_order
+     - order of the watched stream, section 7.2
+     - abc bmc3
+     - bounded, 26 cycles
+     - 47 s
+     - pass
+   * - core_drop
+     - tagged packet, section 7.2
+     - abc bmc3
+     - bounded, 24 cycles
+     - 388 s
+     - pass
+   * - core_slots
+     - slot conservation, section 7.2
+     - abc bmc3
+     - bounded, 19 cycles
+     - 223 s
+     - pass
+   * - core_reach
+     - covers of section 7.3 in one trace
+     - abc bmc3
+     - reach within 30 cycles
+     - 226 s
+     - pass, all reached at cycle 26
+   * - core_prove
+     - slot conservation, unbounded (run by hand)
+     - abc pdr
+     - unbounded
+     - 400 s
+     - undecided at frame 9 when stopped
+   * - order, deeper (run by hand)
+     - order of the watched stream
+     - abc bmc3
+     - bounded, 34 cycles
+     - 154 s to the failure
+     - failed at cycle 30 (section 7.5). With the changed monitor it held
+       28 cycles when it was stopped after 6 minutes
+
+The order task at 26 cycles holds the first output header (cycle 22), two
+consecutive release answers (23) and two consecutive headers written to the
+output FIFO (25), after the early and late drops, the flush and the
+truncation. The drop task at 24 cycles holds the first real release of the
+tagged packet (23). It does not reach the header of that packet, which is
+written at cycle 25 and leaves after cycle 28. The slot task at 19 cycles
+holds grants, write beats, truncation with its release token and slot
+return, the flush, commit answers up to the first late one (18) and fill
+release answers (18). It does not reach a release answer that carries a
+slot, or the reads and frees that follow it, which come from cycle 23. Each
+bmc3 cycle past these depths took two to three times the previous one.
+smtbmc with boolector took 56 s to reach cycle 8 of the slot task, which
+bmc3 passed in two seconds.
+
+7.5 Failure found
+-----------------
+
+The order task at 34 cycles failed at cycle 30. The watched stream is on
+output 0, and OUTPUT_EN bit 0 is low for the single cycle 18. The egress
+picks the stream at cycle 19, while its registered enable is still low. The
+request is taken at cycle 20, after the enable is back, and is answered
+with sequence 1 (a fill) at cycle 23. The egress discards that answer,
+because it fixes the fate of a request when it picks it, and the next header
+carries sequence 2. The Interface Specification (section 12) did not say
+which cycle decides the fate of such a release. It now says that the fate
+is fixed at the request, which is what the egress does, because a pick at a
+disabled output reserves a place in the free queue instead of the
+descriptor queue. cpr_core_check and the order monitor of the harness were
+changed to match: an answer is skippable when the output was disabled in
+some cycle from the one before the previous answer of that output, and once
+the watched output has been disabled a header may skip forward but never
+back. The order task runs at 26 cycles in make formal, because each cycle
+beyond that roughly doubles its run time.
+
+7.6 Left out
+------------
+
+* Payload data and read after write, the ingress checksum unit, table
+  entries 4 to 1,023, tick prescalers other than 2 and timeouts over 2
+  ticks.
+* Route changes: attach, detach and move of a stream, and the restart of a
+  stream at a commit boundary. NE starts at 0 and moves by a few, so the 2^32
+  wrap is covered only for packets that arrive from the far side of it.
+* Register changes of RUN, LAG, TIMEOUT, JUMP, ADMIT and TICK while traffic
+  runs, and APB reads.
+* Everything after the depth of each task: in the slot task the release,
+  read and free side and the discard at a disabled output, in the drop task
+  the tagged packet in the output FIFO and at the output, and in the order
+  task a second header of the stream at the output (not reached by cycle
+  28). These are checked by cpr_core_check in simulation.
+* An unbounded proof. abc pdr on the slot property alone did not decide, and
+  no strengthening invariant was written.
+
+8 Epoch atomicity and fill bound
+================================
+
+8.1 Environment
+---------------
+
+The harness (formal/core_epoch/cpr_core_epoch_formal.sv) instantiates
+cpr_core at the small build. The remap, stream and egress units run as
+designed. The ingress, buffer and control units are cut at their interfaces,
+and the harness drives the cut nets as free inputs under the contracts
+below. Each abstraction is listed with what it leaves out.
+
+* Inputs. Each input has one packet in flight: a lookup request held until
+  taken and, for a routed answer, a commit of the answered stream and epoch
+  at a free later cycle, held until taken. Framing, payload beats, the
+  header checksum, slot grants and the admission bound are left out, and
+  slot numbers are free.
+* Configuration. The configuration struct is a free input held at one
+  setting: 256-byte payloads, a tick prescaler of 2 (the smallest the
+  specification allows), T of one tick, L of 1 to 16 and J of 1 to L as free
+  constants, the reset caps and stall limit, and every output enabled.
+  Other timer settings and register changes under traffic are left out.
+* Table and commands. Table accesses are shadow writes held until done, and
+  commit commands are one-cycle pulses with N from 1 to 255. APB reads,
+  active-copy writes and the control unit itself are left out.
+* Remap table. Both table RAMs are cut and the clear after reset is taken as
+  done. A lookup that reads a valid entry gets one that agrees with the route
+  record of its stream in the copy it read: attached, with the port of the
+  entry and the source and group of the header. Table contents that disagree
+  with the records are left out. The dirty vector is cut, so the copy-back
+  lasts a free number of cycles.
+* G record. The record RAM is cut. With T of one tick the read returns the G
+  written at the tick before the one that issued the read, which the harness
+  keeps, so the record is exact for this setting.
+* Buffer. The buffer is cut. Reads return in order after a free delay with
+  free data, and flags and the free handshake are free. The data array of
+  the output FIFO is cut too, and headers are checked where the egress
+  writes them into it. The FIFO read-out to the wire is left out.
+* Sequences. Lookup sequences, N and the watched sequence lie below 256, so
+  that serial order equals numeric order. Wrap-around is left out.
+* Budget. A run holds one table write, one commit command, one lookup per
+  input and no flush, and every output is ready. With three writes, two
+  commits, a flush and three lookups per input the sixteenth cycle alone
+  took more than two minutes.
+
+8.2 Properties
+--------------
+
+The harness keeps a reference of the commit state, written from the
+Campobasso-PR Interface Specification, sections 10.2 to 10.5: the route
+records of both copies from the accepted shadow writes, the boundary
+computed from N, G and the active attachment by the arming rules, and E
+counted at each swap. One stream and one sequence s are chosen by free
+constants. Their route is the shadow route with E + 1 when a commit is armed
+and s >= B, and the active route with E otherwise.
+
+The epoch task asserts, in every cycle:
+
+* at each arm, B and E equal the reference;
+* the release answer of the watched stream and sequence carries the
+  reference route and epoch of the cycle in which its request was taken, and
+  that route names the asking output;
+* the header that the egress writes for that answer carries its sequence,
+  fill flag, source, group, destination and epoch.
+
+The fill task takes t_due as the first cycle in which G >= s + L while the
+watched stream is attached for s. No release is taken in this task, so the
+watched position stays in place. It asserts, in every cycle:
+
+* while s is not due, and for T x TICK = 2 cycles after t_due, s is not
+  expired (G_exp - L < s);
+* from T x TICK + 8 = 10 cycles after t_due on, s is held or expired.
+
+The bound proved is therefore a fill decision within 10 cycles of t_due,
+inside the T x TICK + 128 cycles of the Campobasso-PR Interface
+Specification, section 7.2.
+
+8.3 Depth and results
+---------------------
+
+Both tasks are bounded runs with abc bmc3 and are part of `make formal`.
+Two further tasks of formal/core_epoch/core_epoch.sby were run by hand to
+show what the depths reach. cover_fill is a cover task. reach_epoch is the
+epoch task with one added assertion that the watched header write never
+happens, so its counterexample gives the first cycle in which the header
+check applies. sby ends that task in an error while it converts the abc
+trace, after abc has reported the failing cycle. A cover task for the epoch
+properties with smtbmc and bitwuzla did not finish in 500 s.
+
+The table below lists the four tasks. The times of core_epoch and core_fill
+are those of the `make formal` run of section 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 16 18 10 10
+
+   * - Proof
+     - Properties
+     - Engine
+     - Kind and depth
+     - Run time
+     - Result
+   * - core_epoch
+     - arming, release route and epoch, header rewrite, section 8.2
+     - abc bmc3
+     - bounded, 21 cycles
+     - 101 s
+     - pass
+   * - core_fill
+     - fill decision bound, section 8.2
+     - abc bmc3
+     - bounded, 20 cycles
+     - 103 s
+     - pass
+   * - reach_epoch
+     - first header check of a held packet
+     - abc bmc3
+     - bounded, 21 cycles
+     - 66 s
+     - fails as meant, at cycle 18
+   * - cover_fill
+     - fill decided at the bound, not expired at T x TICK
+     - smtbmc, bitwuzla
+     - cover, 20 cycles
+     - 335 s
+     - pass, at cycles 19 and 11
+
+The depths are set by the run time. In the fill task the shadow write, the
+arm with its re-base and two lookups that move G past s + L put t_due at
+cycle 9 at the earliest, and the cover reaches a decision 10 cycles later,
+at cycle 19. The upper bound is therefore checked for the earliest t_due
+only, in which the first tick after t_due comes one cycle later, the later
+of the two tick phases. The lower bound is checked for every t_due up to
+cycle 17.
+
+In the epoch task the first header of a held packet of the watched stream
+is written at cycle 18, so the run checks the header rewrite in cycles 18
+to 20 and the release answer a few cycles before. With one commit command
+the only commit is the re-base that attaches the stream, and it retires as
+soon as its hold-off ends, because no stream is attached in the active copy.
+The checked packets therefore leave by the active copy after the swap, with
+E = 1, and the arming checks apply to that one re-base. A boundary crossing
+between two different routes, a late commit, a fill header and a header
+written while a commit is armed lie beyond the budget and depth.
+
+8.4 Left out
+------------
+
+* Everything past the depth of each task: a second commit, a retirement
+  with a detach, fills at the output and packets of several streams on one
+  output.
+* The abstractions of section 8.1.
+* Release order and fill identity, which belong to the stream proof
+  (section 4).

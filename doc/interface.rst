@@ -641,7 +641,11 @@ presented are dropped and their slots freed after their reads complete. Every
 packet dropped in this way, real or fill, counts in the discarded counter.
 tvalid stays low once the started packet has ended. This lets software empty
 the streams of a failed destination so that a commit can move them. When the
-bit goes high again the output sends from its next release.
+bit goes high again the output sends from the first release that it
+requests with the bit high. The fate of a release is fixed when the output
+requests it, so a release requested while the bit was low is discarded and
+counted even when its answer arrives after the bit has gone high again. An
+answer follows its request within 16 cycles.
 
 An output is stalled while tvalid has been high and tready low for more than
 STALL_LIMIT consecutive cycles. OUTPUT_STALL follows this condition, and the

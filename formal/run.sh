@@ -18,10 +18,16 @@ jobs=${FORMAL_JOBS:-2}
 # -----------------------------------------------------------------------------
 # Proofs: name, folder, sby file, task, engine, kind and depth
 # -----------------------------------------------------------------------------
-# The two long stream tasks go first so that they run side by side.
+# The longest proofs go first so that the short ones fill in beside them.
 proofs=(
-  "stream_cover    stream  stream.sby    cover  smtbmc-yices     cover-15"
-  "stream_prove    stream  stream.sby    prove  smtbmc-yices     k-induction-2"
+  "core_drop       core    core.sby      drop   abc-bmc3         bmc-24"
+  "core_reach      core    core.sby      reach  abc-bmc3         reach-30"
+  "core_epoch      core_epoch  core_epoch.sby  epoch  abc-bmc3     bmc-21"
+  "core_slots      core    core.sby      slots  abc-bmc3         bmc-19"
+  "core_fill       core_epoch  core_epoch.sby  fill   abc-bmc3     bmc-20"
+  "stream_cover    stream  stream.sby    cover  smtbmc-bitwuzla  cover-15"
+  "core_order      core    core.sby      order  abc-bmc3         bmc-26"
+  "stream_bmc      stream  stream.sby    bmc    abc-bmc3         bmc-10"
   "freelist_prove  buffer  freelist.sby  prove  smtbmc-bitwuzla  k-induction-2"
   "freelist_cover  buffer  freelist.sby  cover  smtbmc-bitwuzla  cover-20"
 )
@@ -35,7 +41,7 @@ known_reason() {
     "$known_file"
 }
 
-for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
+for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do
   if ! command -v "$tool" > /dev/null; then
     echo "ERROR $tool not found"
     echo "formal: 0 passed, ${#proofs[@]} failed"
@@ -53,7 +59,7 @@ run_one() {
 
   rm -rf "$work"
   start=$(date +%s)
-  (cd "$here/$folder" && timeout --kill-after=30 600 sby -f -d "$work" "$file" "$task") \
+  (cd "$here/$folder" && timeout --kill-after=30 1500 sby -f -d "$work" "$file" "$task") \
     > "$build/$name.log" 2>&1
   end=$(date +%s)
 
@@ -65,6 +71,16 @@ run_one() {
     FAIL) verdict=FAIL ;;
     *) verdict=ERROR ;;
   esac
+
+  # A reach task asserts that its covers are not all reached, so it passes
+  # only when the engine finds the trace that reaches them
+  if [[ $depth == reach-* ]]; then
+    if [[ $status == FAIL ]] && grep -q "was asserted in frame" "$build/$name.log"; then
+      verdict=PASS
+    elif [[ $status == PASS ]]; then
+      verdict=FAIL
+    fi
+  fi
   if [[ $verdict == PASS ]] && grep -q "has no driver" "$work"/model/design*.log 2> /dev/null; then
     verdict=ERROR
   fi

@@ -873,6 +873,9 @@ module cpr_stream_formal
     end
   end
 
+  // The bounded run checks the properties alone. These state invariants are
+  // needed only by the induction step.
+`ifndef BOUNDED
   always_comb begin
     if (checks_on) begin
       // Event register and flush capture
@@ -1179,6 +1182,7 @@ module cpr_stream_formal
       end
     end
   end
+`endif
 
 
 `else

@@ -4,23 +4,29 @@
 
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
+bmc: mode bmc
+bmc: depth 10
 cover: mode cover
 cover: depth 15
 multiclock off
 prove: timeout 400
+bmc: timeout 480
 cover: timeout 480
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang --blackboxed-module cpr_ram_sp --top cpr_stream_formal -f files.f
+bmc: read_slang -D BOUNDED --blackboxed-module cpr_ram_sp --top cpr_stream_formal -f files.f
 cover: read_slang -D REACH_ONLY --blackboxed-module cpr_ram_sp --top cpr_stream_formal -f files.f
 hierarchy -top cpr_stream_formal
 cutpoint -blackbox

@@ -25,6 +25,11 @@ module cpr_egress_check
     input logic    release_rsp_valid,
     input logic    release_rsp_fill,
     input slot_t   release_rsp_slot,
+    input seq_t    release_rsp_seq,
+    input route_t  release_rsp_route,
+    input epoch_t  release_rsp_epoch,
+    input logic    enabled,
+    input logic    response_kept,
 
     input logic  read_valid,
     input slot_t read_slot,
@@ -155,5 +160,86 @@ module cpr_egress_check
     read_valid |-> owned[read_slot]
                    || (release_rsp_valid && !release_rsp_fill && release_rsp_slot == read_slot))
   else $error("read of a slot this output does not hold");
+
+  // ---------------------------------------------------------------------------
+  // Header rewrite
+  // ---------------------------------------------------------------------------
+  // Every kept answer becomes a packet while the output stays enabled, and
+  // headers leave in answer order. Each header carries the sequence, fill
+  // flag, route and epoch of its answer. The check ends for good when the
+  // output is disabled after its first enable, because queued descriptors
+  // are then dropped.
+  typedef struct packed {
+    seq_t   seq;
+    logic   fill;
+    route_t route;
+    epoch_t epoch;
+  } answer_t;
+
+  answer_t answers[$];
+  answer_t answer_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // version, size, flags and checksum are checked elsewhere
+  header_t header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    answer_ready;
+  logic    seen_enabled;
+  logic    ever_disabled;
+  logic    after_header;
+  logic    header_beat;
+  logic    header_match;
+
+  assign header      = header_unpack(tdata);
+  assign header_beat = tvalid && tready && !after_header;
+
+  always_comb begin
+    answer_ready = 1'b0;
+    answer_head  = '0;
+    if (answers.size() != 0) begin
+      answer_ready = 1'b1;
+      answer_head  = answers[0];
+    end
+  end
+
+  assign header_match = answer_ready
+                     && header.seq == answer_head.seq
+                     && header.fill == answer_head.fill
+                     && header.source == answer_head.route.source
+                     && header.group == answer_head.route.group
+                     && header.dest == answer_head.route.dest
+                     && header.epoch == answer_head.epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_enabled  <= 1'b0;
+      ever_disabled <= 1'b0;
+      after_header  <= 1'b0;
+      answers.delete();
+    end else begin
+      if (tvalid && tready) begin
+        after_header <= !tlast;
+      end
+      if (enabled) begin
+        seen_enabled <= 1'b1;
+      end else if (seen_enabled) begin
+        ever_disabled <= 1'b1;
+      end
+      if (header_beat && answer_ready) begin
+        void'(answers.pop_front());
+      end
+      if (response_kept) begin
+        answers.push_back('{
+            seq: release_rsp_seq,
+            fill: release_rsp_fill,
+            route: release_rsp_route,
+            epoch: release_rsp_epoch
+        });
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || ever_disabled || !enabled)
+    header_beat |-> header_match)
+  else $error("output header differs from its release answer (seq %0d, epoch %0d)",
+              $sampled(header.seq), $sampled(header.epoch));
 
 endmodule
