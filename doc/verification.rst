@@ -8,11 +8,12 @@ Campobasso-PR Verification Plan
 Every top-level test starts from a stimulus file of timed commands. The
 SystemVerilog testbench drives it into cpr_top through AXI4-Stream and APB4
 bus-functional models and writes an observed log of everything seen at the
-ports. The Python reference model reads the same stimulus and the observed
-log, and the compare script checks the log against the model packet by packet
-per output and stream. A test passes when the compare finds no mismatch, every
-cover point of the test is reached and the testbench saw no protocol
-violation. The model and the tests are written from the Campobasso-PR
+ports. The Python reference model reads the same stimulus and predicts the
+packets of every output, and the compare script checks the log against that
+list packet by packet per output and stream. A scoreboard checks the
+invariants of the specification on the log beside it. A test passes when the
+compare finds no mismatch, every cover point of the test is reached and the
+testbench saw no protocol violation. The model and the tests are written from the Campobasso-PR
 Interface Specification, without reference to the RTL.
 
 1.1 Files
@@ -25,7 +26,8 @@ File                            Contents
 ==============================  ===========================================================
 dv/model/cpr_stim.py            stimulus generator, one named scenario per test, fixed seeds
 dv/model/cpr_packet.py          packet bytes, header checksum, stimulus and log parsers
-dv/model/cpr_model.py           transaction-level reference model
+dv/model/cpr_predict.py         reference model, expected list and its compare
+dv/model/cpr_model.py           scoreboard of the invariants, counters and interrupt
 dv/model/cpr_compare.py         compare, target measurements and cover points
 dv/tests/cases/\*.stim          small directed stimulus files, written by cpr_stim.py
 dv/tb/                          top-level testbench and bus-functional models
@@ -96,13 +98,168 @@ Line                                                  Meaning
 ``end CYCLE``                                         end of the run
 ====================================================  ======================================================
 
-2 Reference Model
+2 Reference model
 =================
 
-2.1 Method
+The reference model (dv/model/cpr_predict.py) predicts the packets of every
+output from the stimulus. It reads the stimulus file and, from the observed
+log, only the cycles in which input headers and last beats were taken, the
+completion cycles of APB transfers and the reset lines, because these are the
+stimulus as the bus models applied it. It never reads output packets, APB
+read data, pslverr or irq to form an expectation.
+
+2.1 Prediction
+--------------
+
+The model replays the stimulus in time order under the rules of the
+Campobasso-PR Interface Specification. It predicts the following:
+
+- pslverr of every APB access (sections 3.4, 10 and 15.3), the register
+  values, the shadow and active table, commit arming with re-base and late
+  commits, B, E and retirement, and flushes with their flush points,
+- the header checks, the update of G with resynchronization and the lookup
+  of every header (sections 5, 6 and 10.4),
+- per stream the classification of each packet as held, late, duplicate,
+  overrun, unrouted, sequence error, malformed or no slot (sections 5 and 8),
+- per stream position the real packet or fill that leaves, its output,
+  destination, epoch, source, group, user flags and payload CRC-32
+  (sections 4.3, 7 and 10.2).
+
+The specification fixes outcomes and bounds, not the cycle of every internal
+step, so each step is placed in a window of cycles. The windows are listed
+below. The lookup and commit windows cover target 2, and the output bound
+follows from the round-robin and from an output that never idles while
+releasable packets wait (sections 3.3 and 8.3).
+
+==========================================  ===========================  =======================
+Step                                        Window                       Basis
+==========================================  ===========================  =======================
+header beat taken to lookup                 2 to 24 cycles               section 18, target 2
+last beat taken to commit                   1 to 24 cycles               section 18, target 2
+APB completion to effect                    0 to 6 cycles                section 3.4
+fill decision after t_due                   T x TICK to T x TICK + 128   sections 7.2 and 18
+flush or overrun step to the decision       0 to 8 cycles                sections 7.3 and 9
+releasable to released                      one round-robin round        sections 3.3 and 8.3
+released to header presented                up to 40 cycles              section 18, target 2
+table clear after reset                     1,024 to 1,032 cycles        section 10.6
+copy-back per dirty entry                   up to 4 cycles               section 10.5
+==========================================  ===========================  =======================
+
+A round-robin round is one packet of every stream routed to the output plus
+64 cycles. The streams counted are those of the old and new copies of each
+commit in force during the round, and only those of the new copy once the
+commit is surely done. The round is stretched by the cycles in which tready may be low at an
+enabled output. Under a ready pattern these are the low cycles of the
+pattern, and under off or random every cycle until the next ready command.
+
+2.2 Open outcomes
+-----------------
+
+Where the specification leaves an outcome to timing inside one of its
+windows, the entry names every allowed outcome and the section that allows
+it. The open outcomes are bounded as follows:
+
+- A position is held by a packet committed before the earliest fill decision
+  and filled when no packet can commit before the latest one. Only packets
+  whose commit window meets the decision window are open (sections 7.3, 17
+  and 18).
+- Of two packets for one position whose commit windows meet, either may be
+  held (section 17).
+- A packet may lose its slot only when the slots that can be held while it
+  asks reach the stream cap, the output cap or the buffer. Its position is
+  then open between the packet and a fill (sections 5 and 11). A slot counts
+  from the header of its packet until the latest return to the free list,
+  which is the commit window for a dropped packet and the last beat of the
+  latest release for a held one. The latest release counts every cycle in
+  which the stimulus may hold tready low, so a slot behind a stalled output
+  counts until the stall ends.
+- A packet that may lose its slot leaves a possible hole, which holds the
+  packets behind it until the latest fill decision and so raises the counts
+  of later requests. The model therefore repeats the stream pass with the
+  packets flagged so far until no further packet is flagged, at most 16
+  times. The first packet that is truly refused is flagged by then, because
+  its count includes every refusal before it.
+- An overrun is decided against the head at the commit, bounded by the
+  earliest and latest release of position s - W. Positions below the force
+  point are decided in the commit window of the overrunning packet
+  (sections 7.3 and 8.1).
+- The flush point lies between the point from the packets surely held and
+  the head surely released at the flush step, and the point from every
+  packet that may have committed by then (section 9).
+- A release that meets an output disable, a reset or the end of the log may
+  be sent or absent (sections 12, 16 and 17).
+- A boundary that depends on lookups near the arm makes the positions between
+  the possible boundaries open between both routes (sections 10.3 and 17).
+- The completion of a commit or flush lies between the earliest and latest
+  release of B - 1 or P - 1, plus the copy-back. An APB access inside that
+  window is open between accepted and refused.
+
+An open access changes what the model predicts next, because an accepted
+table write or command changes the table and a refused one does not. For
+these accesses the model follows the branch that the log shows (pslverr of
+the access), after it has checked that this branch is one of the allowed
+ones. The access is counted as open. An accepted access ends the commit or
+flush in the model at that cycle, and a refused one leaves it running. A
+pslverr outside the allowed set is a mismatch, and the model then continues
+with its own prediction.
+
+The completion windows depend on the stream prediction, which depends on the
+commits and flushes, so the model repeats both passes until the windows no
+longer change, at most ten times. In the first pass a commit that moves
+streams is taken as possibly running from its arm on, so that every access
+that meets it follows the log. The slot bound is left out until the windows
+have settled once, and the passes then repeat with it until they settle
+again. A stream whose inputs to the walk did not change between two passes
+keeps its result. A prediction that does not settle fails the test.
+
+2.3 Expected list
+-----------------
+
+The model writes expected.txt into the folder of the observed log. The file
+holds one section per output and one line per stream position, grouped by
+stream in sequence order, followed by the expected classification of every
+input packet (in IDX CLASS). A position line has the fields below, and an
+open line lists the allowed outcomes separated by a bar and closes with the
+sections that allow them.
+
+================  ================================================
+Field             Contents
+================  ================================================
+port              output of the route of the position
+stream            stream number
+seq               sequence number
+outcome           real, fill, absent (with its reason) or open
+dest, epoch       destination node and table epoch of the header
+src, grp          source and group of the route
+flags             user flags, 0 for a fill
+crc               CRC-32 of the payload as the log carries it
+pkt, line         input packet index and stimulus line of a real packet
+================  ================================================
+
+The compare prints ``predict: N entries, K open`` so that a test whose list
+is mostly open can be seen.
+
+2.4 Compare
+-----------
+
+Each observed packet is matched to the entry of its output, source, group and
+sequence. The compare checks its full header, beat count and payload CRC
+against the allowed outcomes of the entry, reports per output the first
+mismatch with the expected entry and the observed packet, and reports
+expected packets that never came, observed packets that were not expected
+and positions sent twice. pslverr of every APB access is checked against the
+prediction. Each failure counts in the closing line of the compare log, so it
+fails the test.
+
+3 Scoreboard
+============
+
+3.1 Method
 ----------
 
-The model is a transaction model with events in time order. It takes the
+The scoreboard (dv/model/cpr_model.py) is a checker of the observed log and
+runs beside the reference model as an independent check of the invariants.
+It is a transaction model with events in time order. It takes the
 acceptance cycles of input packets and the completion cycles of APB transfers
 from the observed log, since these depend on backpressure and wait states.
 Everything else is derived from the specification: header checks, the update
@@ -111,10 +268,9 @@ commit arming with re-base and late commits, retirement and epochs, stream
 windows with classification, expiry, force and flush points, slot caps and
 the admission bound, output disable, counters, IRQ_STATUS and register reads.
 
-The specification fixes outcomes and bounds, not the cycle of every internal
-step. Each step is therefore placed in a window of cycles, and an outcome
-whose timing falls inside a window may go either way. The model then takes
-the outcome from the log and checks that it is one of the allowed ones. A
+Each step is placed in a window of cycles, and an outcome whose timing falls
+inside a window may go either way. The scoreboard then takes the outcome from
+the log and checks that it is one of the allowed ones. A
 packet committed before the earliest possible fill decision of its position
 must be held, and one looked up after the latest possible decision must be
 late. Between the two either is accepted. The windows are given below.
@@ -141,10 +297,10 @@ transfer that shows it (a STATUS read with the commit bits clear, or an
 accepted table write or commit), and checked against the release of position
 B - 1 of every stream attached in the active copy.
 
-2.2 Checks
+3.2 Checks
 ----------
 
-The compare checks the following for every test:
+The scoreboard checks the following for every test:
 
 1. Every output header field, checksum, epoch and destination, the fill flag,
    the user flags, the beat count and the payload CRC.
@@ -166,11 +322,11 @@ A check that cannot run (missing file, crash of the model, unparsed line)
 counts as a failure. The compare prints one line per failure and closes with
 ``<test>: N passed, N failed``.
 
-3 Test Plan
+4 Test Plan
 ===========
 
-The top-level tests are listed below with what each checks beyond section 2.2
-and the target or design-review finding it covers.
+The top-level tests are listed below with what each checks beyond sections
+2.4 and 3.2 and the target or design-review finding it covers.
 
 =========================  ===================================================================  ==================
 Test                       Checks                                                               Covers
@@ -221,11 +377,26 @@ review_r3                  T = 1,000 us at a fast slice rate, fill no earlier th
 review_r4                  four holes expiring together on one output under load                R4
 review_r5                  lost packet with T longer than the window, one overrun, recovery     R5
 review_r7                  one board stepped ahead by J + 1, sequence errors on it only         R7
+review_r5_stall_gaps       review_r5_stall with mid-packet input gaps                           R5
+throughput                 twelve backlogged streams on one output, tready patterns 110 and     output throughput
+                           thirty-one ones and a zero, at each payload size, no lost cycle
+header_faults              partial tkeep on header beats alone and with every header fault,     framing
+                           on unrouted, sequence-error, late and duplicate packets, and
+                           reserved header bits set
+flush_meets_arm            flush written 14 cycles before to 14 cycles after commits that       flush
+                           detach and then attach its stream
 =========================  ===================================================================  ==================
 
-Random user flags on every packet cover R9 in all tests.
+Random user flags on every packet cover R9 in all tests. Every test that
+carries traffic, except the timed target runs (target1, target2, target3,
+target4 and their short forms) and review_r5_stall, has random mid-packet
+gaps on its inputs, and every output is checked for independence from
+tready in every test. The expected list of section 2 is predicted for every
+test but target4, whose full run of 1,000 commits the model does not predict
+within the CI time. target4_short runs the same scenario with 60 commits
+against its predicted list, and target4 is checked by the scoreboard alone.
 
-4 Target Measurements
+5 Target Measurements
 =====================
 
 The compare measures the targets of the requirements from the observed log as
@@ -239,7 +410,7 @@ Target  Measurement                                                     Pass rul
                                                                         per input, no drop, no fill
 2       output header handshake minus input tlast handshake, per        32 cycles or fewer, worst case per size
         packet, at each payload size
-3       held before t_due + T x TICK, late after t_due + T x TICK +     section 2.2, and first fill beat within
+3       held before t_due + T x TICK, late after t_due + T x TICK +     section 3.2, and first fill beat within
         128 and the ingress latency, first fill beat                    24 cycles of the latest decision
 4       misrouted, duplicated or unaccounted packets, longest commit    none, 1,000 commits armed, 200 flushes
         from arm to observed completion, commits per simulated second   completed
@@ -249,7 +420,7 @@ t_due is taken as the lookup window of the header that moved G to s + L.
 The longest commit has the resolution of the STATUS polling of target 4
 (1,000 cycles).
 
-5 Cover Points
+6 Cover Points
 ==============
 
 Each test must reach the behaviour it was written for, or it fails. The cover
@@ -283,7 +454,7 @@ review_r5                  an overrun
 review_r7                  sequence errors
 =========================  ==================================================================
 
-6 Limits of the Model
+7 Limits of the Model
 =====================
 
 The model does not check the following:

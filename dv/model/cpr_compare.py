@@ -18,6 +18,13 @@ from cpr_packet import StimulusError, parse_log, parse_stimulus  # noqa: E402
 
 CYCLE_HZ = 64e6
 
+# Tests whose expected list is not predicted, with the reason. Each is
+# listed among the known issues of the README.
+PREDICT_SKIPPED = {
+    "target4": "the prediction of the full 1,000-commit run does not finish within "
+               "the CI time, so this run is checked by the scoreboard alone",
+}
+
 # Figures of the requirements
 TARGET1_PACKETS   = 20000
 TARGET1_GBPS      = 10.0
@@ -392,6 +399,18 @@ def main():
         import traceback
         traceback.print_exc(file=sys.stdout)
         results.fail(f"model crashed: {error!r}")
+
+    # Expected packets predicted from the stimulus, compared packet by packet
+    if args.test in PREDICT_SKIPPED:
+        print(f"predict: not run on {args.test}: {PREDICT_SKIPPED[args.test]}")
+    else:
+        try:
+            from cpr_predict import predict_and_compare
+            predict_and_compare(commands, packets, log, args.log, results, args.test)
+        except Exception as error:  # a crash of the prediction is a failed check
+            import traceback
+            traceback.print_exc(file=sys.stdout)
+            results.fail(f"prediction crashed: {error!r}")
 
     sent = sum(1 for p in packets if p.header_cycle is not None)
     emitted = sum(1 for p in packets if "emitted" in p.fate)
