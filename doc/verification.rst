@@ -392,9 +392,12 @@ carries traffic, except the timed target runs (target1, target2, target3,
 target4 and their short forms) and review_r5_stall, has random mid-packet
 gaps on its inputs, and every output is checked for independence from
 tready in every test. The expected list of section 2 is predicted for every
-test but target4, whose full run of 1,000 commits the model does not predict
-within the CI time. target4_short runs the same scenario with 60 commits
-against its predicted list, and target4 is checked by the scoreboard alone.
+test but target4. On its full run of 1,000 commits the slot bound of
+section 2.2 does not settle: once the commit windows widen late in the run,
+every packet that may lose its slot leaves a hole that raises the counts of
+later requests, and the rounds flag more packets each time. target4_short
+runs the same scenario with 60 commits against its predicted list, and
+target4 is checked by the scoreboard alone.
 
 5 Target Measurements
 =====================

@@ -21,8 +21,8 @@ CYCLE_HZ = 64e6
 # Tests whose expected list is not predicted, with the reason. Each is
 # listed among the known issues of the README.
 PREDICT_SKIPPED = {
-    "target4": "the prediction of the full 1,000-commit run does not finish within "
-               "the CI time, so this run is checked by the scoreboard alone",
+    "target4": "the slot bound of the prediction does not settle on the full "
+               "1,000-commit run, so this run is checked by the scoreboard alone",
 }
 
 # Figures of the requirements
