@@ -54,7 +54,9 @@ of b when d(a, b) > 0.
    leaves has exactly one header beat and P payload beats.
 2. Every packet is weighted wholly from one copy of each table, and its
    output header carries the epoch of that copy. A commit with boundary B
-   applies to every packet with n at or after B, and to none before it.
+   applies to every packet with n at or after B, and to none before it. A
+   re-base (section 7.3) is the exception: it applies to the packets looked
+   up after it.
 3. Packets leave in the order in which their headers were taken.
 4. The output is a function of the input bytes, the tables and the
    registers as given in sections 5 and 6, with no other rounding.
@@ -277,7 +279,9 @@ delay is formed as below, with every step exact on integers.
    becomes -2^43. Either case is a range error of the packet.
 
 A packet is counted once as a range error, and sets the range cause, when
-the delay of any of its antennas is out of range. It is still sent.
+the delay of any of its antennas is out of range. It is still sent. The
+count is made when the weight of the packet's last payload beat is formed,
+before the packet leaves.
 
 6.3 Frequency and phase
 -----------------------
@@ -327,13 +331,14 @@ antenna and channel:
 
 Each part is divided by 2^SHIFT with rounding half to even and limited to
 -32768 to 32767. A sample with either part limited is a saturated sample.
-Every saturated sample is counted and sets the saturation cause.
+Every saturated sample is counted and sets the saturation cause, when its
+beat is weighted.
 
 6.7 Accuracy
 ------------
 
 The arithmetic above is the definition of the output. Against exact
-evaluation of g 2 e^(-j 2 pi (theta / 2^32 + f tau_exact)) in 18-bit units,
+evaluation of 2g e^(-j 2 pi (theta / 2^32 + f tau_exact)) in 18-bit units,
 with tau_exact = tau0 2^-52 + tau1 2^-60 delta in seconds and f in hertz, the
 error within the delay range is bounded as below.
 
@@ -393,11 +398,18 @@ packet stale after the sequence wraps.
 7.3 Commit
 ----------
 
-A commit is started by writing COMMAND with bit 0 set. The boundary N is
-COMMIT_SEQ. A command is refused while a commit is in progress (armed,
-retiring or copying back): it completes with pslverr, is counted as refused,
-sets the refused cause and STATUS.refused, and changes nothing else.
-Otherwise it arms as below.
+A commit is started by writing COMMAND with bit 0 set. A write with bit 0
+clear has no effect. The boundary N is COMMIT_SEQ, and bit 1 asks for a
+re-base. A command is refused when it completes on an edge at which one of
+the following holds before the edge:
+
+- a commit is retiring or copying back,
+- a commit is armed and the command is not a re-base,
+- the command is not a re-base, H is set and d(N, H) > J.
+
+A refused command completes with pslverr, is counted as refused, sets the
+refused cause and STATUS.refused, and changes nothing else. Otherwise it
+arms as below.
 
 ===============================================  =========  =================
 Condition                                        B          Effect on H
@@ -408,7 +420,10 @@ otherwise                                        H + 1      none, late commit
 ===============================================  =========  =================
 
 A late commit is counted, sets the late commit cause and STATUS.late. A
-re-base also forgets R. It is the recovery after the time base restarts.
+re-base also forgets R. It is the recovery after the time base restarts. A
+re-base accepted while a commit is armed replaces that commit, with the
+shadow copies as they are, so software can recover when the armed boundary
+can no longer be reached.
 
 A command takes effect at the rising edge at which its APB write completes.
 When a lookup falls on that same edge, the lookup comes first and the arm
@@ -420,25 +435,36 @@ otherwise.
 -----------------------
 
 An armed commit retires at the first lookup of a header with
-d(n, B) >= LAG that is not a sequence error, or when no header has been looked up
-for IDLE cycles. The idle count restarts at every lookup and is held at
-zero while a packet of epoch E is in flight. IDLE = 0 turns the idle rule
-off. From retirement on, R = B and packets with n before B are
-stale (section 7.2).
+d(n, B) >= LAG that is not a sequence error. It also retires at the edge at
+which the idle count reaches IDLE while d(B, H) <= 1, so that no sequence
+between H and B can turn stale. The idle count restarts at every lookup that
+is not a sequence error, is held at zero while a packet of epoch E is in
+flight, and counts every other cycle. A lookup on the edge at which the
+count would reach IDLE comes first and restarts it. IDLE = 0 turns the idle
+rule off. From retirement on, R = B and packets with n before B are stale
+(section 7.2). Because B never lies more than one slice ahead of H at
+retirement, R can never be ahead of a later boundary.
 
 A packet is in flight from its lookup to its last antenna model read. The
 swap waits until no packet of epoch E is in flight. The copies then swap
 roles and E becomes E + 1. The map and model entries written since the
 previous commit are then copied from the new active copy into the new shadow
-copy. The copy-back reads the active copies only in cycles that the weight
-path leaves free, and it ends within 16 + 2 Dm + (P + 1) Da cycles of the
-swap, where Dm and Da are the numbers of map and model entries written since
-the previous commit. The commit is then done: STATUS.busy clears, the commit
-done cause is set, and the shadow can be written again.
+copy. The copy-back reads the active map in cycles without a lookup and the
+active model in cycles without a model read of the weight path, and it has
+priority over APB reads of the active copies. While every input packet has
+at least one payload beat it ends within 16 + 2 Dm + (P + 1) Da cycles of
+the swap, where Dm and Da are the numbers of map and model entries written
+since the previous commit. A run of dropped header-only packets delays the
+map copy by one cycle for each of their lookups. The commit is then done:
+STATUS.busy clears, the commit done cause is set, and the shadow can be
+written again.
 
 A packet stalled in the engine across a retirement keeps its epoch and copy.
 Its remaining model reads are made before the swap, because a packet is in
-flight until its last model read and the swap waits for it.
+flight until its last model read and the swap waits for it. The input must
+complete every packet that it starts, as a MAC does, because a packet whose
+input stops in mid-payload stays in flight and holds the swap until it ends
+or the engine is reset.
 
 7.5 Outcomes where requests meet
 --------------------------------
@@ -452,17 +478,21 @@ commit command and lookup on one edge                  lookup first (section 7.3
 table write while a commit is in progress              pslverr, nothing written
 shadow read while a commit is in progress              pslverr
 active read during a copy-back                         completes, after wait states
-commit command while a commit is in progress           refused (section 7.3)
+commit command while a commit is in progress           refused unless a re-base of an armed commit
+command or table write on the edge busy clears         refused, busy is taken before the edge
 RUN, LAYOUT, SHIFT or CHANNEL_STEP write while a       pslverr, nothing written
 commit is in progress or a packet is held
-LAG, JUMP or IDLE write at any time                    takes effect for the next lookup
+locked write and a header taken on one edge            write accepted, the header uses the new value
+LAG, JUMP or IDLE write at any time                    applies to lookups at later edges
+idle count reaching IDLE and a lookup on one edge      lookup first, no retirement
 output stalled across a retirement                     swap waits for the stalled packet
 event and W1C of its cause in one cycle                cause stays set
 event and write clear of its counter in one cycle      counter reads 0, the event is lost
 =====================================================  =========================================
 
-A packet is held from the cycle its header is taken until its last beat has
-left the output, or until its last beat is discarded when it is dropped.
+A packet is held from the edge after its header is taken until its last
+beat has left the output, or until its last beat is discarded when it is
+dropped.
 
 8 Counters and interrupt
 ========================
@@ -470,8 +500,8 @@ left the output, or until its last beat is discarded when it is dropped.
 8.1 Counters
 ------------
 
-Every counter is 32 bits, saturates at 2^32 - 1, and is cleared by any write
-to its address. The counters are listed below.
+Every counter is 32 bits, saturates at 2^32 - 1, and is cleared by a write
+to its address with pstrb = 4'b1111. The counters are listed below.
 
 ==  ================  =========================================================
 i   Counter           Counts
@@ -488,9 +518,11 @@ i   Counter           Counts
 9   refused           commit commands refused
 ==  ================  =========================================================
 
-Between resets, packets in equals packets out plus the drops (malformed
-drops, sequence error, unmapped, stale) plus the packets held. Repaired
-packets and range errors are among packets out.
+Every packet taken at the input is counted in packets in when its header is
+taken. It then either leaves and is counted in packets out, or is dropped
+and counted once under malformed (header check failure), sequence error,
+unmapped or stale at its header checks or lookup. Repaired packets are
+counted as malformed and also leave, and packets with a range error leave.
 
 8.2 Interrupt
 -------------
@@ -619,6 +651,9 @@ refusals are not counted, except refused commits (section 7.3).
   this is refused.
 - A write to a read-only register (ID, STATUS, HIGHEST, BOUNDARY) is
   refused.
+- JUMP below 1 and LAG above 0x7FFF are out of range.
+- An access to an address not in the map reads 0, ignores the write and
+  completes without pslverr.
 - COMMAND and table operations wait with pready low until the clear after
   reset has finished.
 
@@ -626,6 +661,8 @@ refusals are not counted, except refused commits (section 7.3).
 ========
 
 While rst_n is low, s_axis_tready, m_axis_tvalid, pready and irq are low.
+Each of them is gated by rst_n itself, so none is high in a cycle in which
+rst_n is low, and no transfer completes at an edge that samples rst_n low.
 At the first rising edge with rst_n high every register has its reset value,
 the counters and causes are zero, H and R are unset, E is 0, no commit is in
 progress, the table clear starts, and every packet in the engine is gone. A
