@@ -1,0 +1,366 @@
+========================================================
+Campobasso-PR Weighting Engine Verification Plan
+========================================================
+
+1 Flow
+======
+
+The weighting engine (cpr_fdw_top) is verified at its ports. A stimulus file
+of timed commands is driven into the engine by the top-level testbench,
+which writes an observed log of the handshakes, packets, APB transfers and
+interrupt changes. A Python transaction-level reference model reads the same
+stimulus, predicts the fate of every input packet and the answer of every
+APB access, and the compare script checks the log against the prediction
+packet by packet. The model is written from the Campobasso-PR Weighting
+Engine Interface Specification alone. It sees the design only through the
+log and never reads the RTL.
+
+A test passes when the compare finds no mismatch, the log has no violation
+line and no unparsed line, it ends with an end line, and every target or
+cover point of the test is met. The compare prints one line per target
+figure and, last, the count of checks passed and failed.
+
+1.1 Files
+---------
+
+The verification files of the engine are listed below.
+
+================================  ==========================================================
+File                              Contents
+================================  ==========================================================
+dv/model/cpr_fdw_arith.py         arithmetic of the weights and samples, bit-exact
+dv/model/cpr_fdw_model.py         reference model, with the arithmetic functions re-exported
+dv/model/cpr_fdw_files.py         stimulus and log parsers, input packet bytes
+dv/model/cpr_fdw_stim.py          stimulus generator, one named test each, fixed seeds
+dv/model/cpr_fdw_compare.py       compare, target figures and cover points
+dv/model/cpr_fdw_accuracy.py      accuracy of the arithmetic against exact evaluation
+================================  ==========================================================
+
+The testbench, its bus models and the stimulus and log formats are described
+in the Campobasso-PR Weighting Engine Testbench document. A test runs the file
+dv/tests/cases/NAME.stim when it exists and otherwise writes its stimulus at
+run time with ``python3 dv/model/cpr_fdw_stim.py NAME --out FILE``. No engine
+test has a hand-written file at present. The generator also takes
+fdw_random_N for any N, with seed 200 + N, for runs beyond the listed seeds.
+
+1.2 Inputs of the model
+-----------------------
+
+The model takes two kinds of timing from the log, both port handshakes: the
+cycle in which each input header was taken (``in`` lines) and the completion
+cycle of each APB transfer. Everything else is predicted. Logged APB
+transfers are paired in order with the APB commands of the stimulus, and a
+command that never completed is a failure unless a reset could have dropped
+it.
+
+2 Reference Model
+=================
+
+2.1 Arithmetic
+--------------
+
+The functions below implement sections 6.2 to 6.6 of the specification with
+integers in and integers out. They are the reference for the weight-path unit
+testbench as well as for the top-level tests.
+
+=====================================================  ====================================
+Function                                               Result
+=====================================================  ====================================
+``delay(tau0, tau1, n0, n)``                           (tau, range_error)
+``sky_frequency(f0, channel, step)``                   f
+``phase(theta, f, tau)``                               phi
+``quarter_table()``                                    1,025 entries of Q(k)
+``unit_vector(phi)``                                   (cu, su)
+``weight(gain, phi)``                                  (w_re, w_im)
+``weigh_sample(i, q, w_re, w_im, shift)``              (y_i, y_q, saturated)
+=====================================================  ====================================
+
+A payload is weighted in NumPy, one beat of eight lanes at a time against
+the beat's weight, in 64-bit integers. The vectorised path is checked
+against ``weigh_sample`` by the accuracy test. Weights and delays are cached
+per model entry and sequence. The compare of fdw_load (20,000 packets of
+1 KiB) takes about 25 s and that of fdw_commits about 80 s.
+
+2.2 Packets
+-----------
+
+The model rebuilds each input packet from its stimulus line, zeroes the bytes
+whose tkeep bit is low, and applies the header checks with the RUN value in
+force when the header was taken. A packet that fails them is a malformed
+drop. A header that passes is looked up two cycles after it was taken. The
+lookup applies the rows of section 7.2 in order, moves H, forgets R once H is
+more than K past it, and fixes the copy and epoch of the packet. The map
+entry and the model entries are taken from that copy, so the valid bit and
+the A0 + A > 256 check follow the copy the packet would read. Truncated
+packets are completed with zero beats and oversized ones cut at P beats.
+
+For every packet that leaves, the model gives the output header (carried
+fields, weighted flag, weight epoch, new checksum), the payload words and the
+payload CRC. For every other packet it gives the drop reason.
+
+2.3 Order of events
+-------------------
+
+Events are processed in cycle order. On one edge a lookup comes before an
+APB transfer completing on that edge, so a header taken at cycle t is looked
+up before a command completing at u when t + 2 <= u (section 7.3). A write
+of LAG, JUMP or IDLE applies from the next lookup. A commit retires at the
+lookup that meets the LAG rule, and the retirement cycle is then exact.
+
+2.4 Windows and open entries
+----------------------------
+
+Several internal times are bounded by the specification but not fixed. The
+model keeps them as windows of cycles and decides an outcome only when the
+whole window lies on one side of the event that depends on it. The windows
+are listed below.
+
+==================================  ============================================================
+Time                                Window
+==================================  ============================================================
+end of the table clear              1,024 to 1,040 cycles after reset, closed by the first
+                                    COMMAND or table operation that completes
+idle retirement                     from the last lookup plus IDLE (not before the arm or the
+                                    IDLE write) to the drain bound of the last packet of epoch
+                                    E plus IDLE plus 4. The count runs from the last lookup
+                                    before the arm as well, so an arm after a quiet spell
+                                    retires at once
+swap                                from the retirement to the drain bound of the last packet
+                                    of epoch E
+end of the copy-back                swap plus 16 + 2 Dm + (P + 1) Da, plus 2
+last beat of a packet (drain bound) see below
+counter and cause events            their cycle plus 3 (registered updates)
+register reads                      a change is surely visible two cycles after its edge
+==================================  ============================================================
+
+The drain bound of a packet is the cycle by which its last beat has surely
+left. It uses the figures of section 11 with a margin: at an output that is
+surely ready, the packet leaves within 36 + P cycles of its last input beat,
+or P + 1 cycles after the packet before it. Cycles in which the stimulus may
+hold tready low (off, random or a pattern) give no progress, so a packet
+stalled there has no bound until tready is surely high again. The bound is an
+assumption drawn from the performance figures, not from a rule of the
+specification.
+
+An entry whose outcome depends on where a time falls in its window is open.
+The entry then lists its allowed outcomes and the section that allows them,
+and the compare prints the count of open entries and the first twenty. Open
+entries arise in these cases:
+
+- An APB command, table write or shadow read while the commit may or may not
+  be done. The model checks that the logged pslverr is one of the two
+  allowed answers and follows that branch.
+- A locked register write while a packet may or may not be held.
+- A register read whose value may change within its window, such as STATUS
+  during an idle retirement or a counter read while packets are still
+  leaving. The allowed set or range is checked.
+- A packet before the boundary looked up inside the idle retirement window,
+  which may be weighted or stale.
+- A packet in the engine when a reset begins, which may leave whole, leave
+  cut or not leave.
+
+The generator spaces commands past the end of every window, so that the
+directed tests have no open entry except where a test aims at one
+(fdw_stall_retire reads STATUS while a stalled packet holds the idle count,
+and fdw_reset_traffic resets with packets in flight).
+
+2.5 Compare
+-----------
+
+The compare walks the expected outputs in header order against the logged
+output packets. Each expected packet is matched by its carried header fields
+and then checked for the whole header, P + 1 beats, the payload CRC and an
+output header later than its input header. With ``+dump=1`` the log carries
+the payload bytes, which are then compared as well, and a mismatch is shown
+lane by lane. An open packet
+may be missing. An output that matches no expected packet, or one out of
+order, is a failure. APB answers are checked field by field against the
+allowed sets. The irq level is checked at every logged change, every APB
+completion and the end line, against the causes and enables that are surely
+or possibly set at that cycle.
+
+3 Accuracy Measurement
+======================
+
+The accuracy test (fdw_accuracy, ``python3 dv/model/cpr_fdw_accuracy.py``,
+about 25 s) measures the arithmetic of section 6 against exact evaluation in rationals
+(``fractions``) and 40-digit floating point (mpmath). The sampled ranges are
+listed below.
+
+===============================  ===================================================
+Quantity                         Sampled range
+===============================  ===================================================
+delay tau0                       the whole 44-bit range, about +-1.95 ms
+rate tau1                        the whole 32-bit range (about +-1.86 ns per slice),
+                                 narrowed where needed to keep tau in range
+delta                            uniform over 32 bits in half the cases, +-2^16 in the others
+sky frequency f                  +-2^30 Hz, and 0 to 2^30 Hz in 30 % of the cases
+theta                            uniform over 32 bits
+gain                             random in the model cases, and every gain 0 to 65,535
+                                 at two random phases
+phase corners                    every one of the 4,096 table segments at six residuals
+                                 (0, 1, 2^19 - 1, 2^19, 2^20 - 2, 2^20 - 1), full gain
+===============================  ===================================================
+
+Each random case forms tau, phi and the weight with the model's functions and
+compares them with the exact tau0 + tau1 delta / 2^8, the exact phase
+theta / 2^32 + f tau_exact modulo one turn, and 2 g e^(-j 2 pi phase) in
+units of 2^-17. Cases whose exact delay lies outside the range are not
+measured, because section 6.7 states the bounds within the range. The test
+also checks every entry of the quarter table against the exact sine,
+confirming that no entry lies near a rounding tie, and checks the vectorised
+sample path against ``weigh_sample`` on 32,000 samples at five shifts.
+
+The bounds of section 6.7 and the worst cases measured with 40,000 random
+cases (seed 1) by the fdw_accuracy result target of ``make fdw-test`` are
+given below.
+
+=================================  ======================  ===========================
+Quantity                           Bound                   Measured worst case
+=================================  ======================  ===========================
+delay tau against tau_exact        2^-52 s (2.220e-16 s)   2.212e-16 s
+phase phi against exact            2.3865e-7 turn          2.3653e-7 turn
+each weight part against exact     2 LSB                   1.52 LSB
+=================================  ======================  ===========================
+
+The phase margin is small by design: the delay quantisation of up to
+2^-52 s at 2^30 Hz alone gives 2^-22 turn.
+
+4 Tests
+=======
+
+The engine tests are listed below with what each checks beyond the packet
+compare, the APB answers and the interrupt, which every test checks. Every
+test ends with reads of STATUS, HIGHEST, BOUNDARY, IRQ_STATUS and the ten
+counters.
+
+====================  =============================================================================
+Test                  Checks
+====================  =============================================================================
+fdw_smoke             four map entries, 48 packets of 1 KiB at 10 Gb/s, table reads back
+fdw_throughput        back-to-back bursts at every size and every legal layout, output ready,
+                      no lost cycle in or out within a burst
+fdw_load              20,000 packets of 1,024 bytes at 10 Gb/s, 10 % tvalid gaps, tready random
+                      at 80 % in 400-cycle spells between ready spells, every sample exact
+fdw_latency           header in to header out at an idle output, six packets of every size
+fdw_malformed         every malformed case of section 5 (checksum, version, size, truncation on
+                      the header and on payload beats, oversize, partial tkeep in header and
+                      payload, combinations), each counted once, faults of packets dropped as
+                      unmapped or sequence error not counted as malformed, and the checks under
+                      another RUN version and size
+fdw_seq_error         J and K limits on both sides of their edges, H unchanged by a sequence
+                      error, a JUMP write taking effect at the next lookup
+fdw_unmapped          lookups during the table clear, an invalid entry, an entry never written,
+                      A0 + A > 256 and A0 + A = 256
+fdw_stale             stale packets after a retirement by LAG, stale ahead of unmapped, the back
+                      limit on H, a LAG write while a commit is armed
+fdw_range             delays driven past both ends of the range saturate and count once per
+                      packet, the edge case in range, a masked antenna out of range, packets
+                      made stale by an idle retirement at the arm
+fdw_saturation        full-scale samples at SHIFT 15, 31 and 0, the saturated-sample count
+fdw_masked            gain 0 on two of four antennas leaves zero samples
+fdw_wrap              sequences across 2^32, deltas near +-2^31 against n0
+fdw_commit_offsets    (D1) commits swept over 17 cycle offsets around the lookup of the header at
+                      the boundary, twice each, at full load, late commits included
+fdw_rebase            (D3) time base restart to 0 from 0x70000000: sequence errors, a late commit
+                      that only the idle rule retires, refused writes meanwhile, re-base
+                      recovery, and a backward step by more than K recovered the same way
+fdw_corrupt_seq       (D3) corrupted sequences far ahead and behind, then a run of 300 packets
+                      across 2^31 past the boundary and the 2^32 wrap, with no stale packet
+fdw_stall_retire      (D2) one antenna per beat, output stalled mid-packet while the next header
+                      retires the commit, written antennas 20 to 31, three stall lengths, and an
+                      idle retirement held by a stalled packet
+fdw_layout_change     (D5) A0 = 252 and 248 under layouts with A = 4, 8, 2 and 16
+fdw_accuracy_sweep    (D4) random models over the whole field ranges, random CHANNEL_STEP, many
+                      range errors, 16 map entries and 128 antennas
+fdw_reset_traffic     reset with packets in the engine and an output packet cut, APB accesses in
+                      the first cycle after reset, a table operation waiting for the clear,
+                      packets unmapped during and after the clear
+fdw_apb_rules         every pslverr rule of sections 9.4 and 7.5, strobes, range checks of RUN
+                      and LAYOUT, read-only registers, locks by a commit and by a held packet,
+                      W1C with partial strobes, counter clear, active reads of a 40-entry
+                      copy-back
+fdw_commits           1,000 commits under fdw_load traffic, one source three slices behind so
+                      that each commit leaves stale packets, both copies of each changed entry
+                      read back after its commit
+fdw_random_1 to 3     five traffic phases of random pacing, gaps, tready mode, faults and flags,
+                      separated by quiet gaps with random locked-register, table, interrupt
+                      enable and commit changes
+fdw_accuracy          section 3
+====================  =============================================================================
+
+5 Target Measurements
+=====================
+
+The compare measures the targets below. The measured column gives the
+figures of the result target of each test, as ``make fdw-test`` runs it
+(``make BUILD=DIR DIR/test/NAME.result``), seed 1.
+
+===================  ============================================  ==========================  ==========================
+Test                 Measured                                      Target                      Result
+===================  ============================================  ==========================  ==========================
+fdw_throughput       input cycles lost between headers of one      0 and 0                     0 and 0
+                     burst, output cycles lost within and
+                     between packets
+fdw_latency          output header cycle minus input header        32 cycles or fewer          11 cycles at every size
+                     cycle, worst case per size
+fdw_load             packets of 1,024 bytes, rate from header      20,000 at 10 Gb/s or        20,000 at 10.000 Gb/s,
+                     to header, packets exact                      more, all exact             all exact
+fdw_commits          commits accepted, packets exact, stale        1,000 commits, all exact    1,001 accepted (the first
+                     drops                                                                     is the set-up), 0 refused,
+                                                                                               26,819 exact, 1,001 stale
+fdw_commit_offsets   command edge minus lookup edge of the         every offset -4 to +4       -7 to +9, twice each
+                     boundary header                               seen
+===================  ============================================  ==========================  ==========================
+
+A burst is the set of packets queued at one stimulus time with ``pace
+full``. The first packet of a burst may leave its header before the weight
+path delivers its first payload beat, which section 3.3 allows. Its idle
+cycles are latency, not rate, so the compare prints them apart and counts
+only the gaps of later packets and between packets as lost output cycles.
+
+6 Cover Points
+==============
+
+The cover points below are reached by the tests named.
+
+===========================================  ===================================
+Cover point                                  Test
+===========================================  ===================================
+commit command at lookup offsets -4 to +4    fdw_commit_offsets (checked)
+late commit                                  fdw_commit_offsets, fdw_rebase
+retirement by LAG and by the idle rule       fdw_stale, fdw_rebase, fdw_stall_retire
+swap held by a stalled packet of epoch E     fdw_stall_retire
+R forgotten across 2^31                      fdw_corrupt_seq
+every size and legal layout                  fdw_throughput
+every header and framing fault               fdw_malformed
+range error on both ends                     fdw_range
+every pslverr rule                           fdw_apb_rules
+===========================================  ===================================
+
+Only the commit offsets are measured as a cover figure. The other points are
+reached by construction of the stimulus, and the compare log gives the count
+of each packet fate, but the compare does not check that a point was reached.
+
+7 Limits
+========
+
+The following is not checked:
+
+- The exact cycle of internal events (retirement by the idle rule, swap, end
+  of the copy-back, counter updates). Only the bounds of section 2.4 are
+  used, and accesses inside them are open.
+- The drain bound rests on the performance figures, which the specification
+  states as targets. A design slower than them can make an open entry look
+  certain.
+- An event and a W1C of its cause, or a write clear of its counter, in the
+  same cycle (section 7.5). The stimulus cannot place them on one edge, and
+  the model allows either value for a cause or counter whose event window
+  meets the write.
+- Counter saturation at 2^32 - 1.
+- Accesses to unlisted addresses, which the specification does not define.
+  They are open between a read of 0 and pslverr.
+- Cycle-level tvalid and tready protocol, which the testbench checks and
+  reports as violation lines.
+- The input tready rules of section 3.2 (low for at most P + 2 cycles after a
+  truncated packet). Only the throughput test measures input gaps.

@@ -1,0 +1,419 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cpr_fdw_compare.py : weighting engine log against the reference model
+# =============================================================================
+
+import argparse
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from cpr_fdw_files import PAYLOAD_BEATS, StimulusError, parse_log, parse_stimulus  # noqa: E402
+from cpr_fdw_model import Engine, record_text  # noqa: E402
+
+CYCLE_HZ = 64e6
+
+# Figures of the requirements
+LOAD_PACKETS = 20000
+LOAD_GBPS = 10.0
+LATENCY_CYCLES = 32
+COMMITS = 1000
+SHOWN = 20
+
+
+class Results:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+        self.shown = defaultdict(int)
+        self.figures = []
+
+    def check(self, condition, message, group=None):
+        if condition:
+            self.passed += 1
+            return True
+        self.failed += 1
+        key = group or message[:40]
+        self.shown[key] += 1
+        if self.shown[key] <= SHOWN:
+            print(f"FAIL {message() if callable(message) else message}")
+        elif self.shown[key] == SHOWN + 1:
+            print(f"FAIL ... further failures of this kind not shown ({key})")
+        return False
+
+    def fail(self, message, group=None):
+        self.check(False, message, group)
+
+    def figure(self, text):
+        self.figures.append(text)
+        print(text)
+
+
+# -----------------------------------------------------------------------------
+# Packets
+# -----------------------------------------------------------------------------
+IDENTITY = list(range(0, 9)) + list(range(12, 16)) + list(range(18, 32))
+
+
+def identity(header):
+    return bytes(header[k] for k in IDENTITY)
+
+
+HEADER_FIELDS = [("version", 0, 1), ("source", 1, 1), ("group", 2, 1), ("size", 3, 1),
+                 ("sequence", 4, 4), ("flags", 8, 1), ("byte 9", 9, 1), ("checksum", 10, 2),
+                 ("router fields", 12, 4), ("weight epoch", 16, 2), ("reserved", 18, 14)]
+
+
+def header_diff(expected, seen):
+    parts = []
+    for name, start, length in HEADER_FIELDS:
+        a, b = expected[start:start + length], seen[start:start + length]
+        if a != b:
+            parts.append(f"{name} expected {a.hex()} seen {b.hex()}")
+    return ", ".join(parts)
+
+
+def lane_diff(expected, payload):
+    words = expected.words.reshape(-1)
+    seen = [int.from_bytes(payload[4 * k:4 * k + 4], "little") for k in range(len(payload) // 4)]
+    if len(seen) != len(words):
+        return f"payload of {len(payload)} bytes, expected {4 * len(words)}"
+    parts = []
+    for k, value in enumerate(seen):
+        if value != int(words[k]):
+            parts.append(f"beat {k // 8} lane {k % 8} expected {int(words[k]):08x} seen {value:08x}")
+    more = f" and {len(parts) - 6} more lanes" if len(parts) > 6 else ""
+    return "; ".join(parts[:6]) + more
+
+
+def compare_packets(engine, log, results):
+    expected_out = [e for e in engine.expected if e.fate == "out"]
+    outputs = log.outputs
+    matched = {}
+    position = 0
+    for expected in expected_out:
+        record = outputs[position] if position < len(outputs) else None
+        name = expected.packet.name()
+        if record is not None and identity(record.header) == identity(expected.header):
+            matched[id(expected)] = record
+            position += 1
+            check_output(expected, record, results)
+            continue
+        if expected.open_reason:
+            continue
+        # One lost packet should not fail every later one
+        ahead = next((k for k in range(position, min(position + 64, len(outputs)))
+                      if identity(outputs[k].header) == identity(expected.header)), None)
+        if ahead is None:
+            results.fail(f"{name}: expected output (epoch {expected.epoch}, CRC "
+                         f"{expected.crc:08x}) not seen" +
+                         (f"; next output at cycle {record.first} is seq "
+                          f"{record.seq:#010x}" if record else ""), "missing")
+            continue
+        for skipped in outputs[position:ahead]:
+            results.fail(f"output at cycle {skipped.first} (log line {skipped.line}, seq "
+                         f"{skipped.seq:#010x}) out of order or unexpected", "unexpected")
+        record = outputs[ahead]
+        matched[id(expected)] = record
+        position = ahead + 1
+        check_output(expected, record, results)
+    for record in outputs[position:]:
+        results.fail(f"output at cycle {record.first} (log line {record.line}, seq "
+                     f"{record.seq:#010x}) not expected", "unexpected")
+    dropped = [e for e in engine.expected if e.fate != "out"]
+    results.passed += len(dropped)
+    return matched
+
+
+def check_output(expected, record, results):
+    name = expected.packet.name()
+    beats = expected.words.shape[0]
+    if record.cut:
+        results.check(bool(expected.open_reason),
+                      f"{name}: output cut at cycle {record.first} without a reset", "cut")
+        return
+    results.check(record.header == expected.header,
+                  lambda: f"{name}: header at cycle {record.first}: "
+                          f"{header_diff(expected.header, record.header)}", "header")
+    results.check(record.beats == beats + 1,
+                  f"{name}: {record.beats} beats, expected {beats + 1}", "beats")
+    results.check(record.crc == expected.crc,
+                  lambda: f"{name}: payload CRC at cycle {record.first} expected "
+                          f"{expected.crc:08x} seen {record.crc:08x}", "payload")
+    if record.payload is not None:
+        same = record.payload == expected.words.astype("<u4").tobytes()
+        results.check(same, lambda: f"{name}: payload at cycle {record.first}: "
+                                    f"{lane_diff(expected, record.payload)}", "payload lanes")
+    results.check(record.first > expected.header_cycle,
+                  f"{name}: output header at {record.first} before the input header", "time")
+
+
+# -----------------------------------------------------------------------------
+# Register port and interrupt
+# -----------------------------------------------------------------------------
+def compare_apb(engine, results):
+    for expect in engine.apb:
+        record = expect.record
+        text = record_text(record)
+        results.check(record.error in expect.errors,
+                      f"{text}: pslverr {record.error}, expected "
+                      f"{' or '.join(map(str, sorted(expect.errors)))}"
+                      + (f" ({expect.note})" if expect.note else ""), "pslverr")
+        if record.write or record.error:
+            continue
+        for label, shift, width, allowed in expect.fields:
+            if label == "unlisted bits":
+                mask = 0
+                for _, other_shift, other_width, _ in expect.fields:
+                    if _ != "unlisted bits":
+                        mask |= ((1 << other_width) - 1) << other_shift
+                value = record.data & ~mask & 0xFFFFFFFF
+            else:
+                value = (record.data >> shift) & ((1 << width) - 1)
+            if isinstance(allowed, range):
+                shown = (f"{allowed.start}" if len(allowed) == 1
+                         else f"{allowed.start} to {allowed.stop - 1}")
+            else:
+                shown = " or ".join(f"{v:#x}" for v in sorted(allowed))
+            results.check(value in allowed,
+                          f"{text}: {label} reads {value:#x}, expected {shown}", "read")
+
+
+def irq_level(changes, cycle):
+    level = 0
+    for at, value in changes:
+        if at > cycle:
+            break
+        level = value
+    return level
+
+
+def compare_irq(engine, log, results):
+    enable = engine.signals["IRQ_ENABLE"]
+
+    def allowed(cycle):
+        sure = maybe = False
+        enables = enable.allowed(cycle)
+        for bit in range(9):
+            cause_sure, cause_maybe = engine.causes[bit].set_at(cycle)
+            if cause_sure and all(value >> bit & 1 for value in enables):
+                sure = True
+            if cause_maybe and any(value >> bit & 1 for value in enables):
+                maybe = True
+        return {1} if sure else ({0, 1} if maybe else {0})
+
+    def in_reset(cycle):
+        return any(start - 1 <= cycle <= end + 1 for start, end in log.resets)
+
+    points = sorted({at for at, _ in log.irq} | {e.record.cycle for e in engine.apb}
+                    | ({log.end} if log.end is not None else set()))
+    for cycle in points:
+        if in_reset(cycle) or cycle < 0:
+            continue
+        level = irq_level(log.irq, cycle)
+        results.check(level in allowed(cycle),
+                      f"irq {level} at cycle {cycle}, expected "
+                      f"{' or '.join(map(str, sorted(allowed(cycle))))}", "irq")
+
+
+# -----------------------------------------------------------------------------
+# Inputs
+# -----------------------------------------------------------------------------
+def compare_inputs(engine, commands, packets, log, results):
+    resets = [start for start, _ in log.resets]
+    for packet in packets:
+        taken = packet.index in log.inputs
+        excused = any(start >= packet.time for start in resets)
+        results.check(taken or excused, f"{packet.name()} never taken at the input", "input")
+        if taken:
+            header, last = log.inputs[packet.index]
+            results.check(last == -1 or last >= header, f"{packet.name()}: tlast at {last} before "
+                          f"its header at {header}", "input")
+    order = sorted(log.inputs.items(), key=lambda item: item[1][0])
+    indices = [index for index, _ in order]
+    results.check(indices == sorted(indices), "input packets taken out of file order", "order")
+
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+def bursts(engine):
+    """Packets queued at one stimulus time form a burst."""
+    groups = defaultdict(list)
+    for expected in engine.expected:
+        groups[expected.packet.time].append(expected)
+    return [groups[time] for time in sorted(groups)]
+
+
+def target_throughput(engine, matched, results):
+    """Lost cycles within bursts of back-to-back packets. The first packet of
+    a burst may spread its payload while the weight path fills, which is
+    latency and not rate, so its own gaps are shown apart."""
+    lost_in = lost_out = 0
+    spread = 0
+    for burst in bursts(engine):
+        burst.sort(key=lambda e: e.header_cycle)
+        for before, after in zip(burst, burst[1:]):
+            lost_in += max(0, after.header_cycle - before.last_cycle - 1)
+        records = [matched.get(id(e)) for e in burst if e.fate == "out"]
+        records = [r for r in records if r is not None and not r.cut]
+        for position, record in enumerate(records):
+            gaps = max(0, record.last - record.first - (record.beats - 1))
+            if position == 0:
+                spread = max(spread, gaps)
+            else:
+                lost_out += gaps
+        for before, after in zip(records, records[1:]):
+            lost_out += max(0, after.first - before.last - 1)
+    results.figure(f"throughput: {lost_in} lost input cycles, {lost_out} lost output cycles "
+                   f"within back-to-back bursts, target 0 (first packet of a burst spread by "
+                   f"up to {spread} idle cycles while the weight path fills)")
+    results.check(lost_in == 0, f"throughput: {lost_in} input cycles lost")
+    results.check(lost_out == 0, f"throughput: {lost_out} output cycles lost")
+
+
+def target_latency(engine, matched, results):
+    worst = {}
+    for expected in engine.expected:
+        record = matched.get(id(expected))
+        if record is None:
+            continue
+        size = PAYLOAD_BEATS[expected.run & 3] * 32
+        worst[size] = max(worst.get(size, 0), record.first - expected.header_cycle)
+    for size in (256, 512, 1024):
+        results.check(size in worst, f"latency: no {size}-byte packet measured")
+    text = ", ".join(f"{size} B {cycles}" for size, cycles in sorted(worst.items()))
+    results.figure(f"latency: worst header in to header out {text} cycles, target "
+                   f"{LATENCY_CYCLES}")
+    for size, cycles in sorted(worst.items()):
+        results.check(cycles <= LATENCY_CYCLES, f"latency: {size}-byte packets took {cycles} "
+                      f"cycles, above {LATENCY_CYCLES}")
+
+
+def target_load(engine, matched, results):
+    taken = sorted(e.header_cycle for e in engine.expected)
+    full = [e for e in engine.expected if PAYLOAD_BEATS[e.run & 3] == 32]
+    exact = sum(1 for e in full if id(e) in matched and not matched[id(e)].cut
+                and matched[id(e)].crc == e.crc and matched[id(e)].header == e.header)
+    lost = sum(1 for e in full if e.fate != "out")
+    gbps = 0.0
+    if len(taken) > 1:
+        cycles = (taken[-1] - taken[0]) / (len(taken) - 1)
+        gbps = 33 * 256 * CYCLE_HZ / cycles / 1e9
+    results.figure(f"load: {len(full)} packets of 1,024 bytes at {gbps:.3f} Gb/s, {exact} exact, "
+                   f"{lost} not sent, target {LOAD_PACKETS} at {LOAD_GBPS} Gb/s, all exact")
+    results.check(len(full) >= LOAD_PACKETS, f"load: {len(full)} packets taken, below "
+                  f"{LOAD_PACKETS}")
+    results.check(gbps >= LOAD_GBPS * 0.999, f"load: {gbps:.3f} Gb/s below {LOAD_GBPS}")
+    results.check(lost == 0 and exact == len(full), f"load: {len(full) - exact} packets not exact")
+
+
+def target_commits(engine, matched, results):
+    accepted = len(engine.commit_log)
+    refused = sum(1 for e in engine.apb if e.record.write and e.record.address == 0x024
+                  and e.record.error)
+    stale = sum(1 for e in engine.expected if e.fate == "stale")
+    out = [e for e in engine.expected if e.fate == "out"]
+    exact = sum(1 for e in out if id(e) in matched and matched[id(e)].header == e.header
+                and matched[id(e)].crc == e.crc)
+    epochs = len({e.epoch for e in out})
+    results.figure(f"commits: {accepted} accepted, {refused} refused, {epochs} epochs seen at "
+                   f"the output, {stale} stale drops, {exact} of {len(out)} packets exact, "
+                   f"target {COMMITS} commits")
+    results.check(accepted >= COMMITS, f"commits: {accepted} commits, below {COMMITS}")
+    results.check(exact == len(out), f"commits: {len(out) - exact} packets not exact")
+
+
+def cover_commit_offsets(engine, matched, results):
+    """Command edge against the lookup of the header whose sequence is the
+    requested boundary, for every commit command."""
+    lookups = {}
+    for expected in engine.expected:
+        seq = expected.packet.seq
+        lookups.setdefault(seq, expected.header_cycle + 2)
+    requested = None
+    covered = defaultdict(int)
+    for expect in engine.apb:
+        record = expect.record
+        if record.write and record.address == 0x020:
+            requested = record.data
+        if record.write and record.address == 0x024 and record.data & 1 and not record.error:
+            if requested in lookups:
+                covered[record.cycle - lookups[requested]] += 1
+    wanted = range(-4, 5)
+    text = " ".join(f"{offset:+d}:{covered[offset]}" for offset in sorted(covered))
+    results.figure(f"commit offsets: command edge minus lookup edge (count) {text}")
+    for offset in wanted:
+        results.check(covered[offset] > 0, f"commit offsets: no commit at offset {offset:+d}")
+
+
+TARGETS = {
+    "fdw_throughput": [target_throughput],
+    "fdw_latency": [target_latency],
+    "fdw_load": [target_load],
+    "fdw_commits": [target_commits],
+    "fdw_commit_offsets": [cover_commit_offsets],
+}
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("name")
+    parser.add_argument("--stim", required=True)
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--opens", action="store_true", help="list every open entry")
+    arguments = parser.parse_args()
+    results = Results()
+    try:
+        commands, packets = parse_stimulus(arguments.stim)
+    except (OSError, StimulusError) as error:
+        results.fail(f"stimulus: {error}")
+        print(f"{results.passed} passed, {results.failed} failed")
+        return 1
+    try:
+        log = parse_log(arguments.log)
+    except OSError as error:
+        results.fail(f"log: {error}")
+        print(f"{results.passed} passed, {results.failed} failed")
+        return 1
+    for number, text, why in log.unparsed:
+        results.fail(f"log line {number} not understood ({why}): {text}", "unparsed")
+    results.check(log.end is not None, "log has no end line")
+    if packets:
+        results.check(bool(log.inputs), "log has no input packets although the stimulus has "
+                      f"{len(packets)}")
+    if any(c.kind.startswith("apb") for c in commands):
+        results.check(bool(log.apb), "log has no APB transfers although the stimulus has some")
+    for number, text in log.violations:
+        results.fail(f"log line {number}: {text}", "violation")
+    engine = Engine(commands, packets, log)
+    engine.run()
+    for problem in engine.problems:
+        results.fail(problem, "model")
+    compare_inputs(engine, commands, packets, log, results)
+    matched = compare_packets(engine, log, results)
+    compare_apb(engine, results)
+    compare_irq(engine, log, results)
+    for target in TARGETS.get(arguments.name, []):
+        target(engine, matched, results)
+    fates = defaultdict(int)
+    for expected in engine.expected:
+        fates[expected.fate] += 1
+    print("model: " + ", ".join(f"{count} {fate}" for fate, count in sorted(fates.items())))
+    print(f"open entries: {len(engine.opens)}")
+    for text in engine.opens[:SHOWN if not arguments.opens else None]:
+        print(f"  open: {text}")
+    if not arguments.opens and len(engine.opens) > SHOWN:
+        print(f"  ... {len(engine.opens) - SHOWN} more")
+    print(f"{results.passed} passed, {results.failed} failed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
