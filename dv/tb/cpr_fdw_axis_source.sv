@@ -1,0 +1,161 @@
+// =============================================================================
+// cpr_fdw_axis_source.sv : AXI4-Stream source of the engine input
+// =============================================================================
+
+module cpr_fdw_axis_source
+  import cpr_tb_pkg::beat_t;
+  import cpr_tb_pkg::PACE_BEAT_COST;
+  import cpr_tb_pkg::log_line;
+  import cpr_tb_pkg::next_random;
+  import cpr_tb_pkg::random_seed;
+  import cpr_fdw_tb_pkg::*;
+(
+    input logic        clk,
+    input int          cycle,
+    input logic        reset_begin_next,
+    input int          pace_rate,
+    input int          gap_percent,
+    input logic [31:0] gap_seed,
+    input logic        gap_load,
+
+    output logic         tvalid,
+    input  logic         tready,
+    output beat_t        tdata,
+    output logic  [31:0] tkeep,
+    output logic         tlast,
+
+    output logic handshake,
+    output logic pending,
+    output int   packets_sent
+);
+
+  int                 next_cmd;
+  bit                 active;
+  packet_cmd_t        cmd;
+  beat_t              header;
+  int                 beat;
+  int                 total_beats;
+  int                 header_cycle;
+  int                 credit;
+  logic        [31:0] gap_state;
+
+  initial begin
+    next_cmd     = 0;
+    active       = 0;
+    beat         = 0;
+    total_beats  = 0;
+    header_cycle = -1;
+    credit       = 0;
+    gap_state    = 32'h1;
+    packets_sent = 0;
+    tvalid       = 1'b0;
+    tdata        = '0;
+    tkeep        = '1;
+    tlast        = 1'b0;
+    handshake    = 1'b0;
+    pending      = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beats of the current packet
+  // ---------------------------------------------------------------------------
+  function automatic int packet_beats(packet_cmd_t packet);
+    case (packet.err)
+      ERR_TRUNCATE: return 1 + packet.err_arg;
+      ERR_OVERSIZE: return 1 + payload_beats(packet.size) + packet.err_arg;
+      default:      return 1 + payload_beats(packet.size);
+    endcase
+  endfunction
+
+  function automatic void drive_beat();
+    logic [31:0] keep;
+    keep = '1;
+    if (beat == 0 && cmd.header_keep >= 0) keep[cmd.header_keep] = 1'b0;
+    if (cmd.err == ERR_KEEP && beat == 1 + cmd.err_arg) keep = keep & ~cmd.keep_mask;
+    tvalid <= 1'b1;
+    tdata  <= (beat == 0) ? header : payload_beat(cmd, beat - 1);
+    tkeep  <= keep;
+    tlast  <= (beat == total_beats - 1);
+  endfunction
+
+  // Bus contents of a gap are noise, which the engine must ignore
+  function automatic void drive_gap();
+    tvalid <= 1'b0;
+    tdata  <= cpr_tb_pkg::payload_beat(gap_state, 0);
+    tkeep  <= gap_state;
+    tlast  <= gap_state[7];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One edge: take the handshake, then drive the next cycle
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off BLKSEQ */  // model state updates in order within one edge
+  always @(posedge clk) begin
+    bit moved;
+    bit queued;
+    bit start_next;
+    bit gap;
+
+    moved  = (tvalid === 1'b1) && (tready === 1'b1);
+    credit = (pace_rate == 0) ? 0 : credit + pace_rate;
+
+    if (gap_load) gap_state = random_seed(gap_seed);
+    gap = 0;
+    if (gap_percent != 0) begin
+      gap_state = next_random(gap_state);
+      gap = (gap_state % 100) < 32'(gap_percent);
+    end
+
+    if (moved) begin
+      if (pace_rate != 0) credit = credit - PACE_BEAT_COST;
+      if (beat == 0) header_cycle = cycle;
+      if (beat == total_beats - 1) begin
+        log_line($sformatf("in %0d %0d %0d", cmd.index, header_cycle, cycle));
+        packets_sent <= packets_sent + 1;
+        active = 0;
+      end else begin
+        beat++;
+      end
+    end
+
+    // Reset drops the packet on the wire and every queued packet
+    if (reset_begin_next) begin
+      if (active && beat > 0) log_line($sformatf("in %0d %0d -1", cmd.index, header_cycle));
+      active = 0;
+      while (next_cmd < packet_cmds.size() && packet_cmds[next_cmd].start <= cycle) next_cmd++;
+      credit = 0;
+    end
+
+    // Credit builds up only while a packet is queued
+    queued = next_cmd < packet_cmds.size() && packet_cmds[next_cmd].start <= cycle + 1;
+    if (!active && !queued && credit > 0) credit = 0;
+
+    start_next = !active && queued && credit >= 0;
+    if (start_next) begin
+      cmd = packet_cmds[next_cmd];
+      next_cmd++;
+      header      = input_header(cmd);
+      total_beats = packet_beats(cmd);
+      beat        = 0;
+      active      = 1;
+    end
+
+    // A beat after the header may be held back for a gap, once the beat
+    // before it has been taken or while a gap runs
+    if (active) begin
+      if (start_next) drive_beat();
+      else if (moved || tvalid !== 1'b1) begin
+        if (gap) drive_gap();
+        else drive_beat();
+      end
+    end else begin
+      tvalid <= 1'b0;
+      tlast  <= 1'b0;
+    end
+
+    handshake <= moved;
+    pending   <= active || queued;
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule
