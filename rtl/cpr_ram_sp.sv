@@ -4,10 +4,12 @@
 
 // read_data holds through writes and idle cycles, as the macro output does.
 // With CPR_SRAM_MACROS defined, arrays over 4,096 bits are built from IHP
-// SG13G2 macros of 1,024 words. Contents start undefined in both builds.
+// SG13G2 macros of MACRO_DEPTH words, 1,024 or 256. Contents start undefined
+// in both builds.
 module cpr_ram_sp #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 1024
+    parameter int DEPTH = 1024,
+    parameter int MACRO_DEPTH = 1024
 ) (
     input  logic                     clk,
     input  logic                     enable,
@@ -30,8 +32,7 @@ module cpr_ram_sp #(
     // -------------------------------------------------------------------------
     // Macro tiling
     // -------------------------------------------------------------------------
-    localparam int MACRO_DEPTH = 1024;
-    localparam int MACRO_ADDRESS_BITS = 10;
+    localparam int MACRO_ADDRESS_BITS = $clog2(MACRO_DEPTH);
     localparam int MACRO_WIDTH = (WIDTH > 32) ? 64 : (WIDTH > 16) ? 32 : (WIDTH > 8) ? 16 : 8;
     localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROWS = (DEPTH > MACRO_DEPTH) ? DEPTH / MACRO_DEPTH : 1;
@@ -40,6 +41,14 @@ module cpr_ram_sp #(
 
     if (DEPTH > MACRO_DEPTH && DEPTH % MACRO_DEPTH != 0) begin : g_no_tiling
       $error("cpr_ram_sp: no SRAM macro tiling for %0d x %0d bits", DEPTH, WIDTH);
+    end
+
+    if (MACRO_DEPTH != 1024 && MACRO_DEPTH != 256) begin : g_no_macro
+      $error("cpr_ram_sp: no SRAM macro of %0d words", MACRO_DEPTH);
+    end
+
+    if (MACRO_DEPTH == 256 && MACRO_WIDTH == 8) begin : g_no_narrow_macro
+      $error("cpr_ram_sp: no SRAM macro of 256 x 8 bits in this wrapper");
     end
 
     logic [    ROW_BITS-1:0] row;
@@ -79,7 +88,67 @@ module cpr_ram_sp #(
         assign row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH] = macro_read_data;
 
         // A_DLY must be tied high, as the macro datasheet requires
-        if (MACRO_WIDTH == 64) begin : g_1024x64
+        if (MACRO_DEPTH == 256 && MACRO_WIDTH == 64) begin : g_256x64
+          RM_IHPSG13_1P_256x64_c2_bm_bist u_sram (
+              .A_CLK      (clk),
+              .A_MEN      (row_enable),
+              .A_WEN      (row_enable && write),
+              .A_REN      (row_enable && !write),
+              .A_ADDR     (macro_address),
+              .A_DIN      (macro_write_data),
+              .A_DLY      (1'b1),
+              .A_DOUT     (macro_read_data),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
+          );
+        end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 32) begin : g_256x32
+          RM_IHPSG13_1P_256x32_c2_bm_bist u_sram (
+              .A_CLK      (clk),
+              .A_MEN      (row_enable),
+              .A_WEN      (row_enable && write),
+              .A_REN      (row_enable && !write),
+              .A_ADDR     (macro_address),
+              .A_DIN      (macro_write_data),
+              .A_DLY      (1'b1),
+              .A_DOUT     (macro_read_data),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
+          );
+        end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 16) begin : g_256x16
+          RM_IHPSG13_1P_256x16_c2_bm_bist u_sram (
+              .A_CLK      (clk),
+              .A_MEN      (row_enable),
+              .A_WEN      (row_enable && write),
+              .A_REN      (row_enable && !write),
+              .A_ADDR     (macro_address),
+              .A_DIN      (macro_write_data),
+              .A_DLY      (1'b1),
+              .A_DOUT     (macro_read_data),
+              .A_BM       ({MACRO_WIDTH{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN ('0),
+              .A_BIST_BM  ('0)
+          );
+        end else if (MACRO_WIDTH == 64) begin : g_1024x64
           RM_IHPSG13_1P_1024x64_c2_bm_bist u_sram (
               .A_CLK      (clk),
               .A_MEN      (row_enable),

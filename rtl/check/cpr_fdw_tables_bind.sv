@@ -1,0 +1,43 @@
+// =============================================================================
+// cpr_fdw_tables_bind.sv : binds the tables checker
+// =============================================================================
+
+bind cpr_fdw_tables cpr_fdw_tables_check u_tables_check (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .req_valid        (lookup.req_valid),
+    .rsp_valid        (lookup.rsp_valid),
+    .rsp_result       (lookup.rsp_result),
+    .lookup_counted   (u_commit.lookup_counted),
+    .lookup_copy      (lookup_copy),
+    .lookup_read      (lookup_read),
+    .model_read       (model.read_valid),
+    .model_copy       (model.read_copy),
+    .model_entry_valid(model.entry_valid),
+    .unmapped_valid   (unmapped_valid),
+    .unmapped_copy    (entry_copy_q),
+    .done_valid       (model.done),
+    .done_copy        (model.done_copy),
+    .flight           (u_commit.flight_q),
+    .swap             (u_commit.swap),
+    .retire           (u_commit.retire),
+    .active           (active),
+    .epoch            (table_bus.epoch),
+    .busy             (busy),
+    .copying          (copying),
+    .cleared          (cleared),
+    .highest_valid    (table_bus.highest_valid),
+    .highest          (table_bus.highest),
+    .command_valid    (table_bus.command_valid),
+    .rebase_arm       (u_commit.command_accepted && u_commit.rebase),
+    .command_refused  (table_bus.command_refused),
+    .command_late     (table_bus.command_late),
+    .commit_done      (table_bus.commit_done),
+    .access_valid     (table_bus.access_valid),
+    .access_done      (table_bus.access_done),
+    .access_write     (u_store.access_write),
+    .map_copy_read    (u_store.map_copy_read),
+    .map_copy_write   (u_store.map_copy_write),
+    .model_copy_read  (u_store.model_copy_read),
+    .model_copy_write (u_store.model_copy_write)
+);

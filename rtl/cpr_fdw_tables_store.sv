@@ -1,0 +1,311 @@
+// =============================================================================
+// cpr_fdw_tables_store.sv : table RAMs, clear, copy-back and APB access
+// =============================================================================
+
+module cpr_fdw_tables_store
+  import cpr_fdw_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              active,
+    input  logic                              busy,
+    input  logic                              copying,
+    input  logic                              lookup_read,
+    input  logic                              lookup_copy,
+    input  map_index_t                        lookup_index,
+    input  logic                              model_read,
+    input  logic                              model_copy,
+    input  antenna_t                          model_antenna,
+    output map_entry_t                        map_data          [2],
+    output model_entry_t                      model_data        [2],
+    input  logic                              access_valid,
+    input  table_op_e                         access_op,
+    input  logic                              access_model,
+    input  logic         [MAP_INDEX_BITS-1:0] access_index,
+    input  model_entry_t                      access_write_model,
+    input  map_entry_t                        access_write_map,
+    output logic                              access_done,
+    output logic                              access_refused,
+    output model_entry_t                      access_read_model,
+    output map_entry_t                        access_read_map,
+    output logic                              cleared,
+    output logic                              copy_idle
+);
+
+  typedef enum logic [1:0] {
+    ACCESS_IDLE,
+    ACCESS_CAPTURE,
+    ACCESS_DONE
+  } access_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Clear after reset
+  // ---------------------------------------------------------------------------
+  logic       cleared_q;
+  map_index_t clear_index_q;
+  logic       clear_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cleared_q     <= 1'b0;
+      clear_index_q <= '0;
+    end else if (!cleared_q) begin
+      clear_index_q <= clear_index_q + 1'b1;
+      if (clear_index_q == map_index_t'(MAP_ENTRIES - 1)) begin
+        cleared_q <= 1'b1;
+      end
+    end
+  end
+
+  assign clear_model = (clear_index_q < map_index_t'(ANTENNAS));
+
+  // ---------------------------------------------------------------------------
+  // Weight path use of each RAM
+  // ---------------------------------------------------------------------------
+  logic [1:0] map_weight_use;
+  logic [1:0] model_weight_use;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_weight_use
+    assign map_weight_use[copy]   = lookup_read && (lookup_copy == 1'(copy));
+    assign model_weight_use[copy] = model_read && (model_copy == 1'(copy));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy-back, active to shadow, in cycles free of the weight path
+  // ---------------------------------------------------------------------------
+  logic       map_mark;
+  logic       model_mark;
+  logic       map_copy_read;
+  logic       map_copy_write;
+  map_index_t map_copy_read_index;
+  map_index_t map_copy_write_index;
+  logic       model_copy_read;
+  logic       model_copy_write;
+  antenna_t   model_copy_read_index;
+  antenna_t   model_copy_write_index;
+  logic       map_copy_idle;
+  logic       model_copy_idle;
+
+  cpr_fdw_tables_copy #(
+      .ENTRIES(MAP_ENTRIES)
+  ) u_map_copy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mark_valid (map_mark),
+      .mark_index (access_index),
+      .run        (copying),
+      .port_free  (!map_weight_use[active]),
+      .read_valid (map_copy_read),
+      .read_index (map_copy_read_index),
+      .write_valid(map_copy_write),
+      .write_index(map_copy_write_index),
+      .idle       (map_copy_idle)
+  );
+
+  cpr_fdw_tables_copy #(
+      .ENTRIES(ANTENNAS)
+  ) u_model_copy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mark_valid (model_mark),
+      .mark_index (access_index[ANTENNA_BITS-1:0]),
+      .run        (copying),
+      .port_free  (!model_weight_use[active]),
+      .read_valid (model_copy_read),
+      .read_index (model_copy_read_index),
+      .write_valid(model_copy_write),
+      .write_index(model_copy_write_index),
+      .idle       (model_copy_idle)
+  );
+
+  assign copy_idle = map_copy_idle && model_copy_idle;
+
+  logic [1:0] map_copy_use;
+  logic [1:0] model_copy_use;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy_use
+    assign map_copy_use[copy] = (map_copy_read && (active == 1'(copy)))
+                             || (map_copy_write && (active != 1'(copy)));
+    assign model_copy_use[copy] = (model_copy_read && (active == 1'(copy)))
+                               || (model_copy_write && (active != 1'(copy)));
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB access
+  // ---------------------------------------------------------------------------
+  access_state_e access_state_q;
+  logic          access_refused_q;
+  logic          access_copy_q;
+  logic          access_model_q;
+  logic          access_copy;
+  logic          access_port_free;
+  logic          access_refuse;
+  logic          access_issue;
+  logic          access_write;
+  logic          access_read;
+  logic          access_capture;
+
+  assign access_copy = (access_op == TABLE_OP_READ_ACTIVE) ? active : !active;
+  assign access_port_free = access_model
+                          ? !model_weight_use[access_copy] && !model_copy_use[access_copy]
+                          : !map_weight_use[access_copy] && !map_copy_use[access_copy];
+
+  assign access_refuse = (access_model && (access_index >= MAP_INDEX_BITS'(ANTENNAS)))
+                      || (busy && ((access_op == TABLE_OP_WRITE)
+                                || (access_op == TABLE_OP_READ_SHADOW)));
+
+  // An operation starts only once the clear has finished
+  assign access_issue = (access_state_q == ACCESS_IDLE) && access_valid && cleared_q
+                     && !access_refuse && (access_op != TABLE_OP_NONE) && access_port_free;
+  assign access_write = access_issue && (access_op == TABLE_OP_WRITE);
+  assign access_read = access_issue && (access_op != TABLE_OP_WRITE);
+  assign access_capture = (access_state_q == ACCESS_CAPTURE);
+
+  assign map_mark = access_write && !access_model;
+  assign model_mark = access_write && access_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_state_q   <= ACCESS_IDLE;
+      access_refused_q <= 1'b0;
+      access_copy_q    <= 1'b0;
+      access_model_q   <= 1'b0;
+    end else begin
+      case (access_state_q)
+        ACCESS_IDLE: begin
+          if (access_valid && cleared_q) begin
+            if (access_refuse || (access_op == TABLE_OP_NONE) || access_write) begin
+              access_state_q   <= ACCESS_DONE;
+              access_refused_q <= access_refuse;
+            end else if (access_read) begin
+              access_state_q   <= ACCESS_CAPTURE;
+              access_refused_q <= 1'b0;
+              access_copy_q    <= access_copy;
+              access_model_q   <= access_model;
+            end
+          end
+        end
+        ACCESS_CAPTURE: begin
+          access_state_q <= ACCESS_DONE;
+        end
+        default: begin
+          access_state_q <= ACCESS_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_capture && !access_model_q) begin
+      access_read_map <= map_data[access_copy_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_capture && access_model_q) begin
+      access_read_model <= model_data[access_copy_q];
+    end
+  end
+
+  assign access_done = (access_state_q == ACCESS_DONE);
+  assign access_refused = access_done && access_refused_q;
+
+  // ---------------------------------------------------------------------------
+  // RAM ports, clear first, then the weight path, the copy-back and APB
+  // ---------------------------------------------------------------------------
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    logic         map_enable;
+    logic         map_write;
+    map_index_t   map_address;
+    map_entry_t   map_write_data;
+    logic         model_enable;
+    logic         model_write;
+    antenna_t     model_address;
+    model_entry_t model_write_data;
+    logic         access_here;
+
+    assign access_here = access_issue && (access_copy == 1'(copy));
+
+    always_comb begin
+      map_enable     = 1'b0;
+      map_write      = 1'b0;
+      map_address    = lookup_index;
+      map_write_data = '0;
+      if (!cleared_q) begin
+        map_enable  = 1'b1;
+        map_write   = 1'b1;
+        map_address = clear_index_q;
+      end else if (map_weight_use[copy]) begin
+        map_enable = 1'b1;
+      end else if (map_copy_read && (active == 1'(copy))) begin
+        map_enable  = 1'b1;
+        map_address = map_copy_read_index;
+      end else if (map_copy_write && (active != 1'(copy))) begin
+        map_enable     = 1'b1;
+        map_write      = 1'b1;
+        map_address    = map_copy_write_index;
+        map_write_data = map_data[!copy];
+      end else if (access_here && !access_model) begin
+        map_enable     = 1'b1;
+        map_write      = access_write;
+        map_address    = access_index;
+        map_write_data = access_write_map;
+      end
+    end
+
+    always_comb begin
+      model_enable     = 1'b0;
+      model_write      = 1'b0;
+      model_address    = model_antenna;
+      model_write_data = '0;
+      if (!cleared_q) begin
+        model_enable  = clear_model;
+        model_write   = 1'b1;
+        model_address = clear_index_q[ANTENNA_BITS-1:0];
+      end else if (model_weight_use[copy]) begin
+        model_enable = 1'b1;
+      end else if (model_copy_read && (active == 1'(copy))) begin
+        model_enable  = 1'b1;
+        model_address = model_copy_read_index;
+      end else if (model_copy_write && (active != 1'(copy))) begin
+        model_enable     = 1'b1;
+        model_write      = 1'b1;
+        model_address    = model_copy_write_index;
+        model_write_data = model_data[!copy];
+      end else if (access_here && access_model) begin
+        model_enable     = 1'b1;
+        model_write      = access_write;
+        model_address    = access_index[ANTENNA_BITS-1:0];
+        model_write_data = access_write_model;
+      end
+    end
+
+    cpr_ram_sp #(
+        .WIDTH(MAP_ENTRY_BITS),
+        .DEPTH(MAP_ENTRIES)
+    ) u_map (
+        .clk       (clk),
+        .enable    (map_enable),
+        .write     (map_write),
+        .address   (map_address),
+        .write_data(map_write_data),
+        .read_data (map_data[copy])
+    );
+
+    cpr_ram_sp #(
+        .WIDTH      (MODEL_ENTRY_BITS),
+        .DEPTH      (ANTENNAS),
+        .MACRO_DEPTH(ANTENNAS)
+    ) u_model (
+        .clk       (clk),
+        .enable    (model_enable),
+        .write     (model_write),
+        .address   (model_address),
+        .write_data(model_write_data),
+        .read_data (model_data[copy])
+    );
+  end
+
+  assign cleared = cleared_q;
+
+endmodule
