@@ -3,6 +3,9 @@
 # =============================================================================
 
 include tools/tools.mk
+include fdw.mk
+
+.DEFAULT_GOAL := all
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -59,6 +62,7 @@ lint:
 	slang -q -f $(RTL_F) -DCPR_SRAM_MACROS -DFUNCTIONAL $(MACRO_MODELS) \
 	  $(PDK_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  $(PDK_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v --top cpr_top
+	@$(MAKE) --no-print-directory $(FDW_LINT_TARGETS)
 	@echo "lint: passed"
 
 # -----------------------------------------------------------------------------
@@ -67,6 +71,7 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call syn_elab,$(RTL_F),cpr_top,$(BUILD)/elab/elab.log) || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@$(MAKE) --no-print-directory $(FDW_ELAB_TARGETS)
 	@echo "elab: passed"
 
 # -----------------------------------------------------------------------------
@@ -83,8 +88,8 @@ SUB_JOBS      = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 test:
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
-	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(TOP_RESULTS) $(UNIT_RESULTS) || true
-	@scripts/summary.sh test $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(TOP_RESULTS) $(UNIT_RESULTS) $(FDW_TEST_RESULTS) || true
+	@scripts/summary.sh test $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS) $(FDW_TEST_RESULTS)
 
 # A result file holds PASS or FAIL and the reason, and is always written.
 $(BUILD)/test/unit_%.result:
@@ -114,6 +119,7 @@ $(BUILD)/test/top_%.result:
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	JOBS=$(JOBS) scripts/coverage.sh $(BUILD)/coverage
+	@$(MAKE) --no-print-directory $(FDW_COVERAGE_TARGETS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs at the small size
