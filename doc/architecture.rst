@@ -87,8 +87,8 @@ They are listed below with the direction of their requests.
      - in-order beat writes (slot, beat, last) and release_slot tokens
    * - cpr_commit_if
      - ingress, stream
-     - commit of a finished packet (stream, s, slot), answered in order with
-       held, late, duplicate or overrun
+     - commit of a finished packet (stream, s, slot, or no slot), answered in
+       order with held, late, duplicate or overrun
    * - cpr_release_if
      - stream, egress
      - releasable vector per output, release request, and a response with
@@ -126,7 +126,12 @@ been taken from the input and handed to the write port. A held packet is
 done. For a late, duplicate or overrun answer the ingress sends a
 release_slot token behind its last staged beat. An early drop (unrouted,
 sequence error, late or duplicate) requests no slot and discards the beats to
-tlast.
+tlast. A routed packet that gets no slot within the admission bound also
+discards its beats, and when its last beat leaves the ingress FIFO without a
+framing fault it commits with the no_slot flag set. cpr_stream classifies it
+as any other commit and moves F on an overrun, but sets no held bit, counts
+nothing and answers a free position as late. The ingress sends no token for
+such a commit.
 
 The egress picks a stream whose head is releasable and routed to its output,
 and cpr_stream answers with the slot or a fill marker, the sequence, the route

@@ -306,10 +306,12 @@ and its remaining beats are discarded up to tlast without a further count.
 A routed packet asks for a slot after its lookup. The admission bound
 (register ADMIT, in cycles) is counted from the cycle the header beat is
 taken. A packet with no slot granted within the bound is dropped, counted as
-no slot and sets the no slot cause, and its sequence is later filled like any
-other hole. A bound shorter than the lookup latency leaves no time for a grant,
-so every routed packet is then dropped. A packet that has a slot and ends
-correctly is committed to its stream (section 8).
+no slot and sets the no slot cause. Its beats are discarded, and if it ends
+correctly it is still committed to its stream, without a slot, so that the
+stream classifies it (section 8.1). Its sequence is later filled like any
+other hole. A bound shorter than the lookup latency leaves no time for a
+grant, so every routed packet is then dropped. A packet that has a slot and
+ends correctly is committed to its stream (section 8).
 
 6 Station sequence
 ==================
@@ -403,17 +405,99 @@ cycle of the decision a packet for s is late. A packet committed before it is
 held. The fill leaves on the output named by the route of s, in its turn.
 
 An overrun at sequence s (section 8.1) moves F to the maximum of F and s + 1.
-Every position below F then leaves at once, held ones as real packets and
-unheld ones as fills. The overrunning packet is dropped, so its own position
-is filled as well. This is the one case in which a hole is filled before its
-timeout. It is reached only when a hole waits longer than W slices of its
-stream, or behind a stalled output. When the output recovers, everything
-below F leaves at once and the stream is back in its window.
+A packet dropped for want of a slot overruns by the same rule and moves F in
+the same way. Every position below F then leaves at once, held ones as real
+packets and unheld ones as fills. The overrunning packet is dropped, so its
+own position is filled as well. This is the one case in which a hole is
+filled before its timeout. It is reached only when a hole waits longer than W
+slices of its stream, or behind a stalled output. When the output recovers,
+everything below F leaves at once and the stream returns to its window
+(section 7.4).
 
 A stream whose source stops keeps getting due holes as G advances, and emits
 one fill per slice, T after each.
 
-7.4 Fill packets
+7.4 Recovery behind a stalled output
+------------------------------------
+
+While an output is stalled the heads of its streams stop and G moves on.
+Every packet of such a stream that arrives W or more positions past its head
+overruns, with or without a slot, so F follows the newest arrivals. When the
+output is ready again every position below F leaves, as a held packet or a
+fill, at one packet per P + 1 cycles. None of these positions can be skipped
+(invariant 1), so the recovery time grows with the length of the stall.
+
+The terms of the bound are listed below for an output that carries S
+streams, each with one packet per slice of P_s cycles, displaced by up to
+three positions. The values are those of target 1 (S = 16, P_s = 864,
+P = 32) after a stall of t_s = 50,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 48
+
+   * - Term
+     - Value
+     - Meaning
+   * - R = S (P + 1) P_s / (P_s - S (P + 1))
+     - 1,358 cycles
+     - time in which the lag G - NE of every stream of the output falls by one
+   * - b_0 = ceil(t_s / P_s) + 4
+     - 62
+     - lag of a stream when its output is ready again, one position per
+       slice of the stall and up to 4 from before it
+   * - t_1 = (b_0 - W + 1) R
+     - 63,813 cycles
+     - time after which no new packet can overrun
+   * - H = ceil((W + 1) S (P + 1) / P_s) + 3
+     - 14
+     - packets that a stream holds after its last overrun
+
+A new packet can overrun only while its stream lags W or more positions
+behind G, so drops by overrun end t_1 cycles after the output is ready again.
+Each stream then holds the packets that arrived after its last overrun, up to
+H of them, while its head runs through the positions below F. When S x H is
+at most OUTPUT_CAP, H at most STREAM_CAP, and the buffer holds those S x H
+slots beside the slots that the other outputs hold at the same time, every
+one of them gets a slot. The packets displaced behind the last overrun
+arrive within 6 slices and are late, and after them the output is back to no
+drops. The bound is then
+
+    t_rec = (b_0 - W + 1) R + 6 P_s (68,997 cycles at the values above).
+
+Under target 1's load the other three outputs hold up to 4 packets for each
+of their 48 streams, so 224 + 192 slots would be needed of the 256, and the
+bound does not apply at any setting of the caps. A run of review_r5_stall
+with OUTPUT_CAP = 224 confirmed this: the stalled output dropped packets
+until 250,250 cycles after it was ready, and the other outputs, which lost
+slots to it, dropped and filled packets. The bound holds only for a lighter
+load or fewer streams per output.
+
+At the reset caps S x H = 224 exceeds OUTPUT_CAP = 96, so some packets are
+refused a slot inside the window. Such a position stays a hole, and the head
+of its stream waits there until the hole expires, about L + T x TICK / P_s
+slices after its position, or until F passes it. While the streams' waits
+keep the output at its cap, every refusal makes a new hole, and the output
+does not recover while the load lasts. No bound is derived for the reset
+caps. The table below lists the last drop at the stalled output after a stall
+of 50,000 cycles under target 1's load at the reset caps, counted from the
+cycle it was ready again. The rows at L = 8 are the tests review_r5_stall and
+review_r5_stall_gaps of make test. The others are runs of the same scenario
+with L, J (equal to L) and T changed and 6,400 packets per input, which are
+not part of the test list.
+
+=====  =========  ==========================================================
+L      T          Last drop at the stalled output
+=====  =========  ==========================================================
+4      12 to 60   67,665 cycles
+4      70         73,980 cycles
+4      80         94,742 cycles
+4      100        none within 276,000 cycles, 38 % of its packets dropped
+5, 6   100        none within 276,000 cycles, 46 % and 49 % dropped
+8      100        92,201 cycles, and 112,855 with mid-packet input gaps
+=====  =========  ==========================================================
+
+7.5 Fill packets
 ----------------
 
 A fill packet has the output header of section 4.3 with the fill flag set,
@@ -448,6 +532,13 @@ commit that detached its stream and the one that attached it again.
 An overrun also moves F (section 7.3) and sets the overrun cause. The slot of
 a dropped packet is freed. Its user flags are kept with the slot of a held
 packet and return with its release.
+
+A packet dropped for want of a slot (section 5) is committed without a slot
+and classified by the same table. It has been counted once, as no slot, so it
+counts in none of the late, duplicate and overrun counters and sets no cause,
+whatever its row. Its overrun moves F as any overrun does. In the other rows
+it has no effect, because nothing is held for it, so a free position stays a
+hole that is filled at its timeout or when F passes it.
 
 8.2 Early check
 ---------------
@@ -670,6 +761,9 @@ beyond the window                          commit           overrun
 released to a disabled output              output           discarded
 =========================================  ===============  ===========
 
+A packet without a slot is counted when its admission bound ends. Its
+classification at commit (section 8.1) adds no count, so the late, duplicate
+and overrun counters count only packets that were not counted as no slot.
 The discarded counter also counts fills discarded at a disabled output. The
 fills counter counts fill packets sent on an enabled output. Late commits,
 refused commit and flush commands, and completed flushes have counters of
@@ -768,9 +862,9 @@ i   Counter           Counts
 1   unrouted          headers whose entry is not valid
 2   sequence error    headers more than J ahead of G
 3   no slot           packets without a slot within the admission bound
-4   late              late packets
-5   duplicate         duplicate packets
-6   overrun           packets beyond the window
+4   late              late packets with a slot or dropped at lookup
+5   duplicate         duplicate packets with a slot or dropped at lookup
+6   overrun           packets with a slot beyond the window
 7   fills             fill packets sent on an enabled output
 8   discarded         releases dropped at a disabled output, real or fill
 9   late commits      commits armed at G + 1
@@ -889,6 +983,11 @@ holds either way, and the reference model accepts every allowed outcome.
    * - Commit and release on one stream in nearby cycles
      - One event per cycle in arbitration order. A commit taken after the
        head has passed s is late.
+   * - Commit without a slot and a release, flush step or arm on its stream
+     - Ordered like any commit. Taken before the release of the head, a
+       packet at NE + W overruns and moves F. Taken after it, its position is
+       in the window and stays a hole. An overrun is classified the same on
+       either side of a flush step or an arm.
    * - Headers of two inputs looked up in one cycle
      - Looked up one after the other in arbiter order. G, sequence errors and
        resync follow that order, and either order is allowed.

@@ -5,6 +5,10 @@
 // A commit is taken when valid and ready are both high. Exactly one response
 // follows, in order. Only a held packet passes its slot to the stream.
 // epoch is the rsp_epoch of the packet's lookup.
+//
+// A packet dropped for want of a slot commits with no_slot set and its slot
+// ignored. It is classified but never held, so a free position in the window
+// is answered as late.
 interface cpr_commit_if;
   import cpr_pkg::*;
 
@@ -14,6 +18,7 @@ interface cpr_commit_if;
   seq_t           seq;
   slot_t          slot;
   epoch_t         epoch;
+  logic           no_slot;
 
   logic           rsp_valid;
   commit_result_e rsp_result;
@@ -24,6 +29,7 @@ interface cpr_commit_if;
       output seq,
       output slot,
       output epoch,
+      output no_slot,
       input ready,
       input rsp_valid,
       input rsp_result
@@ -35,6 +41,7 @@ interface cpr_commit_if;
       input seq,
       input slot,
       input epoch,
+      input no_slot,
       output ready,
       output rsp_valid,
       output rsp_result
@@ -47,6 +54,7 @@ interface cpr_commit_if;
       input seq,
       input slot,
       input epoch,
+      input no_slot,
       input rsp_valid,
       input rsp_result
   );

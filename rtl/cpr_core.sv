@@ -5,10 +5,12 @@
 module cpr_core
   import cpr_pkg::*;
 #(
-    parameter int NUM_PORTS   = 4,
-    parameter int NUM_STREAMS = 64,
-    parameter int WINDOW      = 16,
-    parameter int NUM_SLOTS   = 256
+    parameter int NUM_PORTS     = 4,
+    parameter int NUM_STREAMS   = 64,
+    parameter int WINDOW        = 16,
+    parameter int NUM_SLOTS     = 256,
+    // Payloads shortened by a power of two, for the small formal build only
+    parameter int PAYLOAD_SHIFT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,9 +66,10 @@ module cpr_core
   // ---------------------------------------------------------------------------
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     cpr_ingress #(
-        .PORT_INDEX (port),
-        .NUM_PORTS  (NUM_PORTS),
-        .NUM_STREAMS(NUM_STREAMS)
+        .PORT_INDEX   (port),
+        .NUM_PORTS    (NUM_PORTS),
+        .NUM_STREAMS  (NUM_STREAMS),
+        .PAYLOAD_SHIFT(PAYLOAD_SHIFT)
     ) u_ingress (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -84,8 +87,9 @@ module cpr_core
     );
 
     cpr_egress #(
-        .PORT_INDEX (port),
-        .NUM_STREAMS(NUM_STREAMS)
+        .PORT_INDEX   (port),
+        .NUM_STREAMS  (NUM_STREAMS),
+        .PAYLOAD_SHIFT(PAYLOAD_SHIFT)
     ) u_egress (
         .clk          (clk),
         .rst_n        (rst_n),

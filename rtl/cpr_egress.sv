@@ -5,8 +5,9 @@
 module cpr_egress
   import cpr_pkg::*;
 #(
-    parameter int PORT_INDEX  = 0,
-    parameter int NUM_STREAMS = 64
+    parameter int PORT_INDEX    = 0,
+    parameter int NUM_STREAMS   = 64,
+    parameter int PAYLOAD_SHIFT = 0
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -281,7 +282,7 @@ module cpr_egress
   always_ff @(posedge clk) begin
     if (start) begin
       cur_slot      <= desc_head.slot;
-      cur_last_beat <= beat_index_t'(payload_beats(cfg.size_code) - 1);
+      cur_last_beat <= beat_index_t'((payload_beats(cfg.size_code) >> PAYLOAD_SHIFT) - 1);
     end
   end
 
@@ -542,7 +543,7 @@ module cpr_egress
         out_valid <= 1'b0;
       end
       if (load_fill_header) begin
-        fill_left <= fill_count_t'(payload_beats(head_size));
+        fill_left <= fill_count_t'(payload_beats(head_size) >> PAYLOAD_SHIFT);
       end else if (load_zero) begin
         fill_left <= fill_left - 1'b1;
       end

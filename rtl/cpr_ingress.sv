@@ -5,9 +5,10 @@
 module cpr_ingress
   import cpr_pkg::*;
 #(
-    parameter int PORT_INDEX  = 0,
-    parameter int NUM_PORTS   = 4,
-    parameter int NUM_STREAMS = 64
+    parameter int PORT_INDEX    = 0,
+    parameter int NUM_PORTS     = 4,
+    parameter int NUM_STREAMS   = 64,
+    parameter int PAYLOAD_SHIFT = 0
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -139,6 +140,7 @@ module cpr_ingress
   ring_index_t                        drain_index;
   logic                               drain_pending;
   logic                               drain_advance;
+  logic                               drain_no_slot;
   beat_index_t                        drain_beat;
 
   logic                               fifo_push;
@@ -164,6 +166,7 @@ module cpr_ingress
   seq_t                               commit_seq;
   slot_t                              commit_slot;
   epoch_t                             commit_epoch;
+  logic                               commit_no_slot;
   logic                               release_pending;
   slot_t                              release_slot_id;
 
@@ -204,9 +207,11 @@ module cpr_ingress
     end else if (beat_taken) begin
       case (frame_state)
         FRAME_HEADER: begin
-          payload_index       <= '0;
-          payload_final_index <= BEAT_INDEX_BITS'(payload_beats(cfg.size_code) - 1);
-          packet_bad          <= keep_bad;
+          payload_index <= '0;
+          payload_final_index <= BEAT_INDEX_BITS'((payload_beats(
+              cfg.size_code
+          ) >> PAYLOAD_SHIFT) - 1);
+          packet_bad <= keep_bad;
           if (!s_axis_tlast) begin
             frame_state <= FRAME_PAYLOAD;
           end
@@ -407,8 +412,13 @@ module cpr_ingress
   // A release token from a refused commit goes first, but never replaces an
   // entry that is already presented. A packet that turns out malformed sends
   // its token in place of its final beat.
+  //
+  // A routed packet without a slot is discarded beat by beat, and if it ends
+  // correctly it still commits, without a slot, so that its stream can see an
+  // overrun. Its final beat waits in the FIFO until the commit path is free.
   assign drain_index   = drain_pointer[RING_BITS-1:0];
   assign drain_pending = drain_pointer != slot_pointer;
+  assign drain_no_slot = ring[drain_index].routed && !ring[drain_index].keep;
   assign commit_busy   = commit_valid || commit_waiting || release_pending;
 
   always_comb begin
@@ -436,7 +446,13 @@ module cpr_ingress
           drain_advance = 1'b1;
         end
       end else if (fifo_valid) begin
-        if (!ring[drain_index].keep) begin
+        if (drain_no_slot && fifo_end && !fifo_bad) begin
+          if (!commit_busy) begin
+            fifo_pop      = 1'b1;
+            drain_advance = 1'b1;
+            commit_start  = 1'b1;
+          end
+        end else if (!ring[drain_index].keep) begin
           fifo_pop      = 1'b1;
           drain_advance = fifo_end;
         end else if (fifo_end && fifo_bad) begin
@@ -495,15 +511,18 @@ module cpr_ingress
   assign commit.seq    = commit_seq;
   assign commit.slot   = commit_slot;
   assign commit.epoch  = commit_epoch;
+  assign commit.no_slot = commit_no_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_valid    <= 1'b0;
       commit_waiting  <= 1'b0;
+      commit_no_slot  <= 1'b0;
       release_pending <= 1'b0;
     end else begin
       if (commit_start) begin
-        commit_valid <= 1'b1;
+        commit_valid   <= 1'b1;
+        commit_no_slot <= drain_no_slot;
       end else if (commit.valid && commit.ready) begin
         commit_valid   <= 1'b0;
         commit_waiting <= 1'b1;
@@ -511,7 +530,7 @@ module cpr_ingress
 
       if (commit_waiting && commit.rsp_valid) begin
         commit_waiting  <= 1'b0;
-        release_pending <= commit.rsp_result != COMMIT_HELD;
+        release_pending <= !commit_no_slot && (commit.rsp_result != COMMIT_HELD);
       end else if (release_pending && !write_stalled && write.ready) begin
         release_pending <= 1'b0;
       end
@@ -522,7 +541,7 @@ module cpr_ingress
     if (commit_start) begin
       commit_stream <= ring[drain_index].stream;
       commit_seq    <= ring[drain_index].seq;
-      commit_slot   <= ring[drain_index].slot;
+      commit_slot   <= drain_no_slot ? '0 : ring[drain_index].slot;
       commit_epoch  <= ring[drain_index].epoch;
     end
     if (commit_waiting && commit.rsp_valid) begin

@@ -45,6 +45,7 @@ module cpr_stream
   seq_t                      commit_seq      [  NUM_PORTS];
   slot_t                     commit_slot     [  NUM_PORTS];
   epoch_t                    commit_epoch    [  NUM_PORTS];
+  logic                      commit_no_slot  [  NUM_PORTS];
   logic                      release_valid   [  NUM_PORTS];
   stream_t                   release_stream  [  NUM_PORTS];
   logic    [NUM_STREAMS-1:0] active_attached;
@@ -58,6 +59,7 @@ module cpr_stream
     assign commit_seq[port]     = commit[port].seq;
     assign commit_slot[port]    = commit[port].slot;
     assign commit_epoch[port]   = commit[port].epoch;
+    assign commit_no_slot[port] = commit[port].no_slot;
     assign release_valid[port]  = release_bus[port].req_valid;
     assign release_stream[port] = release_bus[port].req_stream;
   end
@@ -145,6 +147,7 @@ module cpr_stream
   // Event register
   // ---------------------------------------------------------------------------
   logic        event_commit;
+  logic        event_no_slot;
   logic        event_release;
   logic        event_flush;
   port_t       event_port;
@@ -163,12 +166,14 @@ module cpr_stream
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       event_commit  <= 1'b0;
+      event_no_slot <= 1'b0;
       event_release <= 1'b0;
       event_flush   <= 1'b0;
       event_port    <= '0;
       event_stream  <= '0;
     end else begin
       event_commit  <= grant_found && !grant_release;
+      event_no_slot <= grant_found && !grant_release && commit_no_slot[grant_port];
       event_release <= grant_release;
       event_flush   <= flush_pending;
       event_port    <= port_t'(grant_port);
@@ -235,6 +240,7 @@ module cpr_stream
       .clk            (clk),
       .rst_n          (rst_n),
       .event_commit   (event_commit),
+      .event_no_slot  (event_no_slot),
       .event_release  (event_release),
       .event_flush    (event_flush),
       .event_stream   (event_stream),
@@ -443,9 +449,19 @@ module cpr_stream
   // ---------------------------------------------------------------------------
   // Commit responses and events
   // ---------------------------------------------------------------------------
+  // A commit without a slot was counted as no slot by its input. It moves the
+  // force point when it overruns and counts nothing here, and since it holds
+  // nothing a free position is answered as late. Its pointer write lands on
+  // that free position, which is never read.
   logic           commit_done;
   port_t          commit_port;
   commit_result_e commit_answer;
+  commit_result_e commit_class;
+  logic           commit_counted;
+
+  assign commit_class = (event_no_slot && (commit_result == COMMIT_HELD)) ? COMMIT_LATE
+                                                                           : commit_result;
+  assign commit_counted = event_commit && !event_no_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -458,10 +474,10 @@ module cpr_stream
     end else begin
       commit_done       <= event_commit;
       commit_port       <= event_port;
-      commit_answer     <= commit_result;
-      events.late       <= event_commit && (commit_result == COMMIT_LATE);
-      events.duplicate  <= event_commit && (commit_result == COMMIT_DUPLICATE);
-      events.overrun    <= event_commit && (commit_result == COMMIT_OVERRUN);
+      commit_answer     <= commit_class;
+      events.late       <= commit_counted && (commit_result == COMMIT_LATE);
+      events.duplicate  <= commit_counted && (commit_result == COMMIT_DUPLICATE);
+      events.overrun    <= commit_counted && (commit_result == COMMIT_OVERRUN);
       events.flush_done <= flush_done;
       flush.cmd_ack     <= event_flush;
       flush.cmd_error   <= flush_refused;

@@ -12,6 +12,7 @@ module cpr_stream_context
     input logic rst_n,
 
     input logic    event_commit,
+    input logic    event_no_slot,
     input logic    event_release,
     input logic    event_flush,
     input stream_t event_stream,
@@ -255,7 +256,7 @@ module cpr_stream_context
         held[stream][window_index(event_expected)] <= 1'b0;
         below_force[stream]                        <= seq_before(expected_plus_one, event_force);
       end else if (hit && event_commit) begin
-        if (commit_result == COMMIT_HELD) begin
+        if ((commit_result == COMMIT_HELD) && !event_no_slot) begin
           held[stream][window_index(event_seq)] <= 1'b1;
         end
         if (commit_result == COMMIT_OVERRUN) begin

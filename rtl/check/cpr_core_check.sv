@@ -57,6 +57,7 @@ module cpr_core_check
   stream_t        commit_stream [NUM_PORTS];
   seq_t           commit_seq    [NUM_PORTS];
   slot_t          commit_slot   [NUM_PORTS];
+  logic           commit_no_slot[NUM_PORTS];
   logic           commit_answer [NUM_PORTS];
   commit_result_e commit_result [NUM_PORTS];
   logic           request_valid [NUM_PORTS];
@@ -75,6 +76,7 @@ module cpr_core_check
     assign commit_stream[port]  = commit[port].stream;
     assign commit_seq[port]     = commit[port].seq;
     assign commit_slot[port]    = commit[port].slot;
+    assign commit_no_slot[port] = commit[port].no_slot;
     assign commit_answer[port]  = commit[port].rsp_valid;
     assign commit_result[port]  = commit[port].rsp_result;
     assign request_valid[port]  = release_bus[port].req_valid;
@@ -94,12 +96,13 @@ module cpr_core_check
   // One release and one commit are outstanding per port. A commit carries the
   // route and epoch that its sequence selects when it is taken, which for a
   // held packet are those of its lookup.
-  stream_index_t taken_stream[NUM_PORTS];
-  stream_index_t commit_index[NUM_PORTS];
-  seq_t          taken_seq   [NUM_PORTS];
-  slot_t         taken_slot  [NUM_PORTS];
-  epoch_t        taken_epoch [NUM_PORTS];
-  route_t        taken_route [NUM_PORTS];
+  stream_index_t taken_stream [NUM_PORTS];
+  stream_index_t commit_index [NUM_PORTS];
+  seq_t          taken_seq    [NUM_PORTS];
+  slot_t         taken_slot   [NUM_PORTS];
+  logic          taken_no_slot[NUM_PORTS];
+  epoch_t        taken_epoch  [NUM_PORTS];
+  route_t        taken_route  [NUM_PORTS];
 
   function automatic logic uses_shadow(input seq_t seq);
     return route.armed && !seq_before(seq, route.boundary);
@@ -114,6 +117,7 @@ module cpr_core_check
         commit_index[port] <= stream_index_t'(commit_stream[port]);
         taken_seq[port] <= commit_seq[port];
         taken_slot[port] <= commit_slot[port];
+        taken_no_slot[port] <= commit_no_slot[port];
         taken_epoch[port] <= route.epoch + epoch_t'(uses_shadow(commit_seq[port]));
         taken_route[port] <= uses_shadow(
             commit_seq[port]
@@ -456,9 +460,10 @@ module cpr_core_check
     assert property (@(posedge clk) disable iff (!rst_n)
       done_valid[port] && done_release[port] |-> slot_token[slot_index_t'(done_slot[port])]);
 
+    // A commit without a slot owns none
     a_slot_commit_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid[port] && commit_ready[port] |->
+      commit_valid[port] && commit_ready[port] && !commit_no_slot[port] |->
         slot_state[slot_index_t'(commit_slot[port])] == SLOT_WRITTEN
         && slot_unit[slot_index_t'(commit_slot[port])] == port_index_t'(port)
         && !slot_token[slot_index_t'(commit_slot[port])]
@@ -466,7 +471,7 @@ module cpr_core_check
 
     a_slot_answer_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-      commit_answer[port] |->
+      commit_answer[port] && !taken_no_slot[port] |->
         slot_state[commit_slot_index[port]] == SLOT_WRITTEN
         && slot_unit[commit_slot_index[port]] == port_index_t'(port)
         && !slot_asked[commit_slot_index[port]]);

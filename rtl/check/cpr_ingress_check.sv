@@ -41,8 +41,11 @@ module cpr_ingress_check
     input stream_t        commit_stream,
     input seq_t           commit_seq,
     input slot_t          commit_slot,
+    input logic           commit_no_slot,
     input logic           commit_rsp_valid,
     input commit_result_e commit_rsp_result,
+    input logic           no_slot_event,
+    input logic           release_pending,
 
     input logic fifo_push,
     input logic fifo_pop,
@@ -73,6 +76,8 @@ module cpr_ingress_check
   logic                        lookup_outstanding;
   logic                        commit_outstanding;
   slot_t                       commit_outstanding_slot;
+  logic                        commit_outstanding_no_slot;
+  logic        [         31:0] no_slot_credit;
   logic        [SLOTS_MAX-1:0] owned;
   logic        [SLOTS_MAX-1:0] complete;
   logic        [SLOTS_MAX-1:0] committed;
@@ -81,14 +86,16 @@ module cpr_ingress_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lookup_outstanding      <= 1'b0;
-      commit_outstanding      <= 1'b0;
-      commit_outstanding_slot <= '0;
-      owned                   <= '0;
-      complete                <= '0;
-      committed               <= '0;
-      expected_beat           <= '0;
-      packet_slot             <= '0;
+      lookup_outstanding         <= 1'b0;
+      commit_outstanding         <= 1'b0;
+      commit_outstanding_slot    <= '0;
+      commit_outstanding_no_slot <= 1'b0;
+      no_slot_credit             <= '0;
+      owned                      <= '0;
+      complete                   <= '0;
+      committed                  <= '0;
+      expected_beat              <= '0;
+      packet_slot                <= '0;
     end else begin
       if (lookup_taken) begin
         lookup_outstanding <= 1'b1;
@@ -96,13 +103,18 @@ module cpr_ingress_check
         lookup_outstanding <= 1'b0;
       end
 
+      no_slot_credit <= no_slot_credit + 32'(no_slot_event) - 32'(commit_taken && commit_no_slot);
+
       if (commit_taken) begin
-        commit_outstanding      <= 1'b1;
-        commit_outstanding_slot <= commit_slot;
-        committed[commit_slot]  <= 1'b1;
+        commit_outstanding         <= 1'b1;
+        commit_outstanding_slot    <= commit_slot;
+        commit_outstanding_no_slot <= commit_no_slot;
+        if (!commit_no_slot) begin
+          committed[commit_slot] <= 1'b1;
+        end
       end else if (commit_rsp_valid) begin
         commit_outstanding <= 1'b0;
-        if (commit_rsp_result == COMMIT_HELD) begin
+        if ((commit_rsp_result == COMMIT_HELD) && !commit_outstanding_no_slot) begin
           owned[commit_outstanding_slot]     <= 1'b0;
           complete[commit_outstanding_slot]  <= 1'b0;
           committed[commit_outstanding_slot] <= 1'b0;
@@ -205,8 +217,9 @@ module cpr_ingress_check
 
   a_token_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    token_taken |-> !(commit_outstanding && commit_outstanding_slot == write_slot) &&
-                    !(commit_valid && commit_slot == write_slot));
+    token_taken |-> !(commit_outstanding && !commit_outstanding_no_slot &&
+                      commit_outstanding_slot == write_slot) &&
+                    !(commit_valid && !commit_no_slot && commit_slot == write_slot));
 
   a_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -233,7 +246,25 @@ module cpr_ingress_check
   // ---------------------------------------------------------------------------
   a_commit_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> owned[commit_slot] && complete[commit_slot]);
+    commit_valid && !commit_no_slot |-> owned[commit_slot] && complete[commit_slot]);
+
+  // A commit without a slot follows a no slot drop of this input, carries
+  // slot 0, is never answered held and leaves no release token behind
+  a_no_slot_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_taken && commit_no_slot |-> no_slot_credit != '0);
+
+  a_no_slot_slot_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid && commit_no_slot |-> commit_slot == '0);
+
+  a_no_slot_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_rsp_valid && commit_outstanding_no_slot |-> commit_rsp_result != COMMIT_HELD);
+
+  a_no_slot_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_rsp_valid && commit_outstanding_no_slot |=> !release_pending);
 
   a_commit_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,6 +275,8 @@ module cpr_ingress_check
       commit_seq
   ) && $stable(
       commit_slot
+  ) && $stable(
+      commit_no_slot
   ));
 
   a_commit_single :

@@ -12,25 +12,31 @@ module cpr_stream_check
     input logic clk,
     input logic rst_n,
 
-    input logic                      commit_valid  [NUM_PORTS],
-    input stream_t                   commit_stream [NUM_PORTS],
-    input seq_t                      commit_seq    [NUM_PORTS],
-    input slot_t                     commit_slot   [NUM_PORTS],
-    input logic                      release_valid [NUM_PORTS],
-    input stream_t                   release_stream[NUM_PORTS],
-    input logic    [2*NUM_PORTS-1:0] grant,
-    input logic                      commit_done,
-    input port_t                     commit_port,
-    input logic                      response_valid,
-    input port_t                     response_port,
-    input logic                      response_fill,
-    input slot_t                     response_slot,
-    input seq_t                      response_seq,
-    input logic                      flush_command,
-    input logic                      flush_pending,
-    input logic                      flush_ack,
+    input logic                             commit_valid   [NUM_PORTS],
+    input stream_t                          commit_stream  [NUM_PORTS],
+    input seq_t                             commit_seq     [NUM_PORTS],
+    input slot_t                            commit_slot    [NUM_PORTS],
+    input logic                             commit_no_slot [NUM_PORTS],
+    input logic                             release_valid  [NUM_PORTS],
+    input stream_t                          release_stream [NUM_PORTS],
+    input logic           [2*NUM_PORTS-1:0] grant,
+    input logic                             commit_done,
+    input port_t                            commit_port,
+    input commit_result_e                   answer_result,
+    input logic                             late_pulse,
+    input logic                             duplicate_pulse,
+    input logic                             overrun_pulse,
+    input logic                             response_valid,
+    input port_t                            response_port,
+    input logic                             response_fill,
+    input slot_t                            response_slot,
+    input seq_t                             response_seq,
+    input logic                             flush_command,
+    input logic                             flush_pending,
+    input logic                             flush_ack,
 
     input logic           event_commit,
+    input logic           event_no_slot,
     input logic           event_release,
     input stream_t        event_stream,
     input seq_t           event_seq,
@@ -81,6 +87,7 @@ module cpr_stream_check
     stream_t             commit_stream_before;
     seq_t                commit_seq_before;
     slot_t               commit_slot_before;
+    logic                commit_no_slot_before;
     logic                release_waiting;
     stream_t             release_stream_before;
     logic          [1:0] commit_taken_history;
@@ -115,6 +122,7 @@ module cpr_stream_check
       commit_stream_before  <= commit_stream[port];
       commit_seq_before     <= commit_seq[port];
       commit_slot_before    <= commit_slot[port];
+      commit_no_slot_before <= commit_no_slot[port];
       release_stream_before <= release_stream[port];
     end
 
@@ -122,7 +130,8 @@ module cpr_stream_check
     assert property (@(posedge clk) disable iff (!rst_n)
         commit_waiting
         |-> commit_valid[port] && (commit_stream[port] == commit_stream_before)
-            && (commit_seq[port] == commit_seq_before) && (commit_slot[port] == commit_slot_before))
+            && (commit_seq[port] == commit_seq_before) && (commit_slot[port] == commit_slot_before)
+            && (commit_no_slot[port] == commit_no_slot_before))
     else $error("commit request on input %0d changed before it was taken", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -243,7 +252,7 @@ module cpr_stream_check
   stream_index_t                 event_index;
   slot_t                         expected_slot;
 
-  assign held_commit   = event_commit && (commit_result == COMMIT_HELD);
+  assign held_commit   = event_commit && !event_no_slot && (commit_result == COMMIT_HELD);
   assign event_index   = stream_index_t'(event_stream);
   assign expected_slot = held_slot[event_index][window_index_t'(release_seq)];
 
@@ -312,6 +321,61 @@ module cpr_stream_check
 
   assert property (@(posedge clk) disable iff (!rst_n) window_fault == '0)
   else $error("held position outside the window of streams %h", window_fault);
+
+  // ---------------------------------------------------------------------------
+  // Commits without a slot and the force point
+  // ---------------------------------------------------------------------------
+  // A commit without a slot was counted as no slot at its input. It never
+  // holds a position and never counts, and its overrun moves F like any other.
+  // F of a stream moves only at an overrun of that stream or at the arm that
+  // attaches it.
+  logic                            answer_no_slot;
+  logic          [NUM_STREAMS-1:0] force_moved;
+  logic          [NUM_STREAMS-1:0] force_overrun;
+  seq_t                            force_before        [NUM_STREAMS];
+  seq_t                            overrun_target;
+  logic          [     WINDOW-1:0] no_slot_held_before;
+  stream_index_t                   no_slot_index;
+  logic                            no_slot_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_no_slot <= 1'b0;
+      no_slot_step   <= 1'b0;
+    end else begin
+      answer_no_slot <= event_commit && event_no_slot;
+      no_slot_step   <= event_commit && event_no_slot && !arm_reset[event_index];
+    end
+    no_slot_index       <= event_index;
+    no_slot_held_before <= held[event_index];
+    overrun_target      <= event_seq + 1'b1;
+    force_before        <= force_point;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      force_moved[stream] <= arm_reset[stream];
+      force_overrun[stream] <= event_commit && (commit_result == COMMIT_OVERRUN)
+                            && (event_stream == stream_t'(stream)) && !arm_reset[stream];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_no_slot |-> commit_done && (answer_result != COMMIT_HELD)
+                         && !late_pulse && !duplicate_pulse && !overrun_pulse)
+  else $error("commit without a slot answered held or counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      no_slot_step |-> held[no_slot_index] == no_slot_held_before)
+  else $error("commit without a slot changed the held positions of stream %0d", no_slot_index);
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_force
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_before && force_overrun[stream] |-> force_point[stream] == overrun_target)
+    else $error("stream %0d overrun did not move F past its sequence", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_before && !force_overrun[stream] && !force_moved[stream]
+        |-> force_point[stream] == force_before[stream])
+    else $error("stream %0d F moved without an overrun", stream);
+  end
 
   // ---------------------------------------------------------------------------
   // Releasable heads and retirement

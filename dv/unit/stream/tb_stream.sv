@@ -97,6 +97,7 @@ module tb_stream;
     seq_t   seq;
     longint not_before;
     bit     stale;
+    bit     no_slot;
   } commit_item_t;
 
   stream_model  model;
@@ -165,8 +166,9 @@ module tb_stream;
     bit          taken;
 
     initial begin
-      taken                  = 1'b0;
-      commit_bus[port].valid = 1'b0;
+      taken                    = 1'b0;
+      commit_bus[port].valid   = 1'b0;
+      commit_bus[port].no_slot = 1'b0;
     end
 
     always @(negedge clk) begin
@@ -176,6 +178,7 @@ module tb_stream;
         commit_bus[port].seq    = 32'h41;
         commit_bus[port].slot   = '0;
         commit_bus[port].epoch  = '0;
+        commit_bus[port].no_slot = 1'b0;
         commit_busy[port]       = 1'b0;
         taken                   = 1'b0;
       end else begin
@@ -187,8 +190,10 @@ module tb_stream;
           commit_busy[port]      = 1'b0;
           taken                  = 1'b0;
         end
+        // A commit without a slot takes none from the pool
         if (!commit_busy[port] && (commit_queue[port].size() > 0)
-            && (commit_queue[port][0].not_before <= cycle) && (free_slots.size() > 0)) begin
+            && (commit_queue[port][0].not_before <= cycle)
+            && (commit_queue[port][0].no_slot || (free_slots.size() > 0))) begin
           commit_item_t item;
           item           = commit_queue[port].pop_front();
           current        = new();
@@ -196,8 +201,9 @@ module tb_stream;
           current.port   = port;
           current.stream = item.stream;
           current.seq    = item.seq;
-          current.slot   = free_slots.pop_front();
-          current.stale  = item.stale;
+          current.slot    = item.no_slot ? slot_t'(0) : free_slots.pop_front();
+          current.stale   = item.stale;
+          current.no_slot = item.no_slot;
           if (auto_g) begin
             raise_g(item.seq);
           end
@@ -208,6 +214,7 @@ module tb_stream;
           commit_bus[port].epoch  = route_epoch
                                   + epoch_t'(route_armed && !seq_before(item.seq, route_boundary))
                                   + epoch_t'(item.stale);
+          commit_bus[port].no_slot = item.no_slot;
           commit_busy[port]       = 1'b1;
         end
       end
@@ -231,7 +238,7 @@ module tb_stream;
           answered.result = commit_bus[port].rsp_result;
           answered.done   = 1'b1;
           commit_results[port].push_back(int'(answered.result));
-          if (answered.result != COMMIT_HELD) begin
+          if ((answered.result != COMMIT_HELD) && !answered.no_slot) begin
             free_slots.push_back(answered.slot);
           end
         end
@@ -448,6 +455,19 @@ module tb_stream;
     item.seq        = seq;
     item.not_before = not_before;
     item.stale      = 1'b0;
+    item.no_slot    = 1'b0;
+    commit_queue[port].push_back(item);
+  endfunction
+
+  // A packet dropped for want of a slot, committed without one
+  function automatic void queue_no_slot_commit(int port, int stream, seq_t seq,
+                                               longint not_before);
+    commit_item_t item;
+    item.stream     = stream;
+    item.seq        = seq;
+    item.not_before = not_before;
+    item.stale      = 1'b0;
+    item.no_slot    = 1'b1;
     commit_queue[port].push_back(item);
   endfunction
 
@@ -458,6 +478,7 @@ module tb_stream;
     item.seq        = seq;
     item.not_before = 0;
     item.stale      = 1'b1;
+    item.no_slot    = 1'b0;
     commit_queue[port].push_back(item);
   endfunction
 

@@ -35,6 +35,7 @@ package tb_stream_model_pkg;
     seq_t           seq;
     slot_t          slot;
     bit             stale;
+    bit             no_slot;
     bit             done;
     commit_result_e result;
     bit             fill;
@@ -94,6 +95,8 @@ package tb_stream_model_pkg;
     int          count_late;
     int          count_duplicate;
     int          count_overrun;
+    int          no_slot_answers;
+    commit_result_e last_no_slot;
     int          count_fill[];
     int          count_real[];
     int          flush_done_expected;
@@ -148,6 +151,8 @@ package tb_stream_model_pkg;
       count_late          = 0;
       count_duplicate     = 0;
       count_overrun       = 0;
+      no_slot_answers     = 0;
+      last_no_slot        = COMMIT_HELD;
       flush_done_expected = 0;
       ambiguous_resolved  = 0;
       fill_cycle.delete();
@@ -383,6 +388,13 @@ package tb_stream_model_pkg;
       endcase
     endfunction
 
+    // A commit without a slot is classified by the same rules but holds
+    // nothing, so a free position in the window is answered late. It counts
+    // in none of the stream's counters, and its overrun moves F.
+    function commit_result_e slotless_answer(commit_result_e result);
+      return (result == COMMIT_HELD) ? COMMIT_LATE : result;
+    endfunction
+
     function void apply_commit(stream_event item);
       expiry_e        state;
       commit_result_e without;
@@ -401,6 +413,10 @@ package tb_stream_model_pkg;
         without     = COMMIT_LATE;
         with_expiry = COMMIT_LATE;
       end
+      if (item.no_slot) begin
+        without     = slotless_answer(without);
+        with_expiry = slotless_answer(with_expiry);
+      end
       if ((item.result != without) && (item.result != with_expiry)) begin
         fail($sformatf("cycle %0d commit stream %0d seq %0h: got %s, expected %s%s",
                        item.cycle, stream, item.seq, item.result.name(), without.name(),
@@ -409,6 +425,14 @@ package tb_stream_model_pkg;
       end
       if ((without != with_expiry) && (item.result == with_expiry)) begin
         note_expired(item.seq);
+      end
+      if (item.no_slot) begin
+        no_slot_answers++;
+        last_no_slot = item.result;
+        if (item.result == COMMIT_OVERRUN) begin
+          force_point[stream] = item.seq + 1'b1;
+        end
+        return;
       end
       case (item.result)
         COMMIT_HELD: begin

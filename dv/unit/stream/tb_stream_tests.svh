@@ -1238,6 +1238,283 @@
     end_test();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Commits without a slot
+  // ---------------------------------------------------------------------------
+  // A packet dropped for want of a slot is still classified by its stream. It
+  // counts nowhere here, and its overrun moves F. The watch counts the cycles
+  // in which such a commit of the watched stream waits beside a release of the
+  // same stream, an arm pulse or a pending flush step.
+  int   watch_stream = -1;
+  int   seen_release_meets;
+  int   seen_arm_meets;
+  int   seen_flush_meets;
+  int   total_arm_meets;
+  int   total_flush_meets;
+  logic watch_slotless[NUM_PORTS];
+  logic watch_release [NUM_PORTS];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_watch
+    assign watch_slotless[port] = commit_bus[port].valid && commit_bus[port].no_slot
+                               && (int'(commit_bus[port].stream) == watch_stream);
+    assign watch_release[port]  = release_bus[port].req_valid
+                               && (int'(release_bus[port].req_stream) == watch_stream);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (watch_stream >= 0)) begin
+      bit slotless;
+      bit releasing;
+      slotless  = 1'b0;
+      releasing = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        slotless  |= watch_slotless[port];
+        releasing |= watch_release[port];
+      end
+      seen_release_meets += int'(slotless && releasing);
+      seen_arm_meets     += int'(slotless && arm_pulse);
+      seen_flush_meets   += int'(slotless && dut.flush_pending);
+    end
+  end
+
+  task automatic expect_no_slot(commit_result_e expected, string what);
+    if (model.no_slot_answers != 1) begin
+      fail($sformatf("%s: %0d answers without a slot, expected 1", what, model.no_slot_answers));
+    end else if (model.last_no_slot != expected) begin
+      fail($sformatf("%s: answered %s, expected %s", what, model.last_no_slot.name(),
+                     expected.name()));
+    end
+  endtask
+
+  // Window of a stream full from base, fed by one input, its output stopped.
+  // The round-robin pointer of the stream unit then follows that input.
+  task automatic fill_window(int stream, int port, seq_t base, int input_port);
+    shadow_record[stream] = make_route(stream, port);
+    commit_routes(base);
+    egress_enable[port] = 1'b0;
+    for (int offset = 0; offset < WINDOW; offset++) begin
+      queue_commit(input_port, stream, base + 32'(offset), 0);
+    end
+    wait_idle(1000);
+  endtask
+
+  // The release of the head and a commit without a slot one past the window.
+  // Taken first, the commit overruns and F passes its position, so the fill
+  // leaves at once. Taken second, the position is in the window and stays a
+  // hole until its timeout. The window is fed by the input before the
+  // committing one, so that input wins a meeting in the same cycle except
+  // for input 0.
+  task automatic test_no_slot_meets_release(int port, int offset, ref int outcomes[string]);
+    localparam int STREAM = 24;
+    localparam int OUTPUT = 1;
+    seq_t base;
+    string name;
+    base = 32'h4000;
+    name = $sformatf("no_slot_meets_release_input%0d_%s%0d", port, (offset < 0) ? "m" : "p",
+                     (offset < 0) ? -offset : offset);
+    start_test(name, 2, 4);
+    fill_window(STREAM, OUTPUT, base, (port + NUM_PORTS - 1) % NUM_PORTS);
+    watch_stream       = STREAM;
+    seen_release_meets = 0;
+    fork
+      begin
+        wait_cycles(3 + offset);
+        egress_enable[OUTPUT] = 1'b1;
+      end
+      begin
+        wait_cycles(3);
+        queue_no_slot_commit(port, STREAM, base + 32'(WINDOW), 0);
+      end
+    join
+    wait_idle(1000);
+    watch_stream = -1;
+    if (model.no_slot_answers != 1) begin
+      fail("commit without a slot not answered once");
+    end else if (model.last_no_slot == COMMIT_OVERRUN) begin
+      if (model.force_point[STREAM] != base + 32'(WINDOW + 1)) begin
+        fail("model force point not moved by the overrun");
+      end
+      if (model.next_expected[STREAM] != base + 32'(WINDOW + 1)) begin
+        fail($sformatf("head at %0h, the overrun position should have left as a fill",
+                       model.next_expected[STREAM]));
+      end
+    end else if (model.last_no_slot == COMMIT_LATE) begin
+      if (model.next_expected[STREAM] != base + 32'(WINDOW)) begin
+        fail($sformatf("head at %0h, the free position should wait for its timeout",
+                       model.next_expected[STREAM]));
+      end
+    end else begin
+      fail($sformatf("answered %s", model.last_no_slot.name()));
+    end
+    if (seen_release_meets > 0) begin
+      string key;
+      key = model.last_no_slot.name();
+      outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+    end
+    for (int index = 1; index <= 4; index++) begin
+      queue_commit(index % NUM_PORTS, STREAM, base + 32'(WINDOW + index), 0);
+    end
+    wait_head(STREAM, base + 32'(WINDOW + 5), 2000);
+    wait_idle(1000);
+    $display("[%0d] %s: %s, %0d cycles waiting beside the release", cycle, test_name,
+             model.last_no_slot.name(), seen_release_meets);
+    expect_stream(STREAM, WINDOW + 4, 1);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  task automatic test_no_slot_release_sweep();
+    int outcomes[string];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        test_no_slot_meets_release(port, offset, outcomes);
+      end
+    end
+    start_test("no_slot_meets_release_orders", 2, 4);
+    $display("[%0d] %s: commit first %0d, release first %0d", cycle, test_name,
+             outcomes.exists("COMMIT_OVERRUN") ? outcomes["COMMIT_OVERRUN"] : 0,
+             outcomes.exists("COMMIT_LATE") ? outcomes["COMMIT_LATE"] : 0);
+    if (!outcomes.exists("COMMIT_OVERRUN") || !outcomes.exists("COMMIT_LATE")) begin
+      fail("a commit and a release waiting together were not taken in both orders");
+    end
+    end_test();
+  endtask
+
+  // A flush step near a commit without a slot. The stream waits at a hole at
+  // base with the rest of its window held, so P is base + W. The commit one
+  // past the window overruns on either side of the step, and the commit for
+  // the hole is free before the step and late after it, counted either way
+  // only as no slot.
+  task automatic test_no_slot_meets_flush(bit overrun, int offset);
+    localparam int STREAM = 26;
+    localparam int OUTPUT = 2;
+    seq_t  base;
+    seq_t  seq;
+    bit    refused;
+    string timing;
+    base = 32'h5000;
+    if (offset == 0) begin
+      timing = "same";
+    end else if (offset < 0) begin
+      timing = $sformatf("commit_before%0d", -offset);
+    end else begin
+      timing = $sformatf("commit_after%0d", offset);
+    end
+    start_test({"no_slot_meets_flush_", overrun ? "overrun_" : "hole_", timing}, 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base);
+    for (int index = 1; index < WINDOW; index++) begin
+      queue_commit(index % NUM_PORTS, STREAM, base + 32'(index), 0);
+    end
+    wait_idle(1000);
+    seq                = overrun ? base + 32'(WINDOW) : base;
+    watch_stream       = STREAM;
+    seen_flush_meets   = 0;
+    fork
+      flush_command(STREAM, refused);
+      begin
+        wait_cycles(2 + offset);
+        queue_no_slot_commit((offset + 4) % NUM_PORTS, STREAM, seq, 0);
+      end
+    join
+    wait_idle(1000);
+    wait_cycles(50);
+    wait_idle(1000);
+    watch_stream = -1;
+    if (refused) begin
+      fail("flush refused");
+    end
+    if (model.flush_running) begin
+      fail("flush still running");
+    end
+    if (model.last_flush_point != base + 32'(WINDOW)) begin
+      fail($sformatf("model flush point %0h", model.last_flush_point));
+    end
+    if (overrun) begin
+      expect_no_slot(COMMIT_OVERRUN, "commit past the window");
+      if (model.next_expected[STREAM] != base + 32'(WINDOW + 1)) begin
+        fail($sformatf("head at %0h, F should have passed the overrun position",
+                       model.next_expected[STREAM]));
+      end
+      expect_stream(STREAM, WINDOW - 1, 2);
+    end else begin
+      expect_no_slot(COMMIT_LATE, "commit for the hole");
+      if (model.next_expected[STREAM] != base + 32'(WINDOW)) begin
+        fail($sformatf("head at %0h, the flush should stop at P", model.next_expected[STREAM]));
+      end
+      expect_stream(STREAM, WINDOW - 1, 1);
+    end
+    $display("[%0d] %s: %0d cycles waiting beside the flush step", cycle, test_name,
+             seen_flush_meets);
+    total_flush_meets += seen_flush_meets;
+    if (pulses_flush_done != 1) begin
+      fail($sformatf("%0d flush done pulses", pulses_flush_done));
+    end
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // A commit without a slot one past the window near the arm of a commit that
+  // detaches the stream or moves it to another output at B = base + 20. The
+  // arm leaves the context of both alone, so the overrun holds in every order.
+  task automatic test_no_slot_meets_arm(bit detaching, int offset);
+    localparam int STREAM = 28;
+    localparam int OUTPUT = 3;
+    localparam int MOVED = 0;
+    seq_t  base;
+    seq_t  armed_boundary;
+    int    last;
+    string timing;
+    base = 32'h6000;
+    if (offset == 0) begin
+      timing = "same";
+    end else if (offset < 0) begin
+      timing = $sformatf("arm_before%0d", -offset);
+    end else begin
+      timing = $sformatf("arm_after%0d", offset);
+    end
+    start_test({"no_slot_meets_arm_", detaching ? "detaching_" : "moving_", timing}, 1000, 4);
+    fill_window(STREAM, OUTPUT, base, 0);
+    shadow_record[STREAM] = detaching ? route_t'('0) : make_route(STREAM, MOVED);
+    watch_stream          = STREAM;
+    seen_arm_meets        = 0;
+    fork
+      begin
+        wait_cycles(2 + offset);
+        arm_commit(base + 32'd20, armed_boundary);
+      end
+      begin
+        wait_cycles(2);
+        queue_no_slot_commit(1, STREAM, base + 32'(WINDOW), 0);
+      end
+    join
+    wait_idle(1000);
+    watch_stream = -1;
+    if (armed_boundary != base + 32'd20) begin
+      fail($sformatf("armed at %0h", armed_boundary));
+    end
+    expect_no_slot(COMMIT_OVERRUN, "commit past the window");
+    if (model.force_point[STREAM] != base + 32'(WINDOW + 1)) begin
+      fail("model force point not moved by the overrun");
+    end
+    @(negedge clk);
+    egress_enable[OUTPUT] = 1'b1;
+    wait_head(STREAM, base + 32'(WINDOW + 1), 1000);
+    last = detaching ? 19 : 21;
+    for (int index = WINDOW + 1; index <= last; index++) begin
+      queue_commit(index % NUM_PORTS, STREAM, base + 32'(index), 0);
+    end
+    wait_head(STREAM, base + 32'(last + 1), 1000);
+    retire_commit(2000);
+    wait_idle(1000);
+    $display("[%0d] %s: %0d cycles waiting beside the arm pulse", cycle, test_name,
+             seen_arm_meets);
+    total_arm_meets += seen_arm_meets;
+    expect_stream(STREAM, last, 1);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
   task automatic run_tests();
     test_in_order();
     test_displaced();
@@ -1272,4 +1549,21 @@
     test_release_mask(1'b1, "release_mask_stale_expiry");
     test_release_mask(1'b0, "release_mask_same_output");
     test_consecutive_holes_timeout();
+    test_no_slot_release_sweep();
+    total_arm_meets   = 0;
+    total_flush_meets = 0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      test_no_slot_meets_flush(1'b1, offset);
+      test_no_slot_meets_flush(1'b0, offset);
+      test_no_slot_meets_arm(1'b1, offset);
+      test_no_slot_meets_arm(1'b0, offset);
+    end
+    start_test("no_slot_meetings", 2, 4);
+    if (total_flush_meets == 0) begin
+      fail("no commit without a slot waited beside a flush step");
+    end
+    if (total_arm_meets == 0) begin
+      fail("no commit without a slot waited beside an arm pulse");
+    end
+    end_test();
   endtask
