@@ -81,6 +81,9 @@ COUNT_SLACK     = 48    # a counted event this close to a read may or may not sh
 STALL_SLACK     = 8     # OUTPUT_STALL may lag the stall condition by this
 PRESENT_SLACK   = 32    # a header releasable this long waits with tvalid high (target 2)
 DISCARD_SLACK   = 512   # a release at a disabled output is picked within this
+RELEASE_AHEAD   = 3     # packets, plus PRESENT_MAX ready cycles, a release may precede its header
+PRESENT_MAX     = 40
+FORCE_STEP      = 8     # overrun commit to the decision of the positions below F
 
 
 # -----------------------------------------------------------------------------
@@ -342,6 +345,7 @@ class Model:
         self.control_pass()
         precompute_crcs((p.seed, p.size_code) for p in self.packets
                         if p.header_cycle is not None and not p.header_fault)
+        self.ready = ReadyPattern(self.commands, self.end_cycle + 1)
         self.stream_pass()
         self.stall_pass()
         self.accounting_pass()
@@ -1196,7 +1200,9 @@ class Model:
             index = bisect.bisect_right(release_times, time)
             return run.start if index == 0 else release_prefix[index - 1] + 1
 
-        # Force points of possible overruns
+        # Force points of possible overruns. A packet refused a slot still
+        # commits when it ends correctly, so it moves F as well and counts
+        # only as no slot.
         force = []
         for position, packets in candidates.items():
             # next_expected_low never falls below the start of the run
@@ -1210,6 +1216,7 @@ class Model:
                     continue
                 force.append((c_lo, position + 1))
                 packet.fate.setdefault("overrun", set()).add(run.stream)
+        certain_force = self.certain_forces(period, run, candidates, sent, size)
 
         # Flush points: P from the held positions at the flush step
         flushes = []
@@ -1345,6 +1352,12 @@ class Model:
                 if certain_holder is not None and certain_holder is not emitted:
                     r.fail(f"{where()}: {certain_holder.name()} should be held, "
                            f"{emitted.name()} was sent instead")
+                for c_hi, point, forcing in certain_force:
+                    if position < point and c_lo > c_hi + FORCE_STEP:
+                        r.fail(f"{emitted.name()}: sent as {where()} although "
+                               f"{forcing.name()}, beyond the window at its commit by "
+                               f"cycle {c_hi}, moved F past it before this commit")
+                        break
                 emitted.fate["emitted"] = (run.stream, position)
             if fill is not None:
                 if certain_holder is not None:
@@ -1437,6 +1450,37 @@ class Model:
             low = run.release.get(point_low - 1, (time, INFINITY))[0]
             high = run.release.get(point_high - 1, (time, INFINITY))[1]
             self.counted_events.append((FLUSHES, max(low, time), high, high != INFINITY))
+
+    def certain_forces(self, period, run, candidates, sent, size):
+        """Packets that surely overran: not sent, and W or more positions past
+        the first position whose release surely followed their commit. With
+        or without a slot, each moves F past its position."""
+        if len(run.segments) != 1:
+            return []
+        port = run.segments[0].port
+        epoch = run.segments[0].epoch
+        firsts = sorted((outputs[0].first, position) for position, outputs in run.outputs.items())
+        starts = [first for first, _ in firsts]
+        ahead = RELEASE_AHEAD * (1 + SIZE_BYTES[size] // 32) + PRESENT_MAX
+        result = []
+        for position, packets in candidates.items():
+            if position - run.start < WINDOW or position > run.end:
+                continue
+            for packet in packets:
+                c_hi = packet.fate["commit"][1]
+                if packet.framing_fault or sent(packet, position) or c_hi >= period.end or \
+                        packet.fate["routes"] != [(epoch, run.stream)]:
+                    continue
+                # The first position surely released after the commit
+                index = bisect.bisect_right(starts, c_hi + ahead)
+                while index < len(firsts):
+                    first = firsts[index][0]
+                    if first - 1 - c_hi - self.ready.low_count(port, c_hi + 1, first - 1) > ahead:
+                        break
+                    index += 1
+                if index < len(firsts) and position - firsts[index][1] >= WINDOW:
+                    result.append((c_hi, position + 1, packet))
+        return result
 
     def matches(self, packet, output, period=None):
         if output.fill or output.seq != packet.seq or output.user_flags != packet.flags:
@@ -1624,7 +1668,6 @@ class Model:
     # -------------------------------------------------------------------------
     def stall_pass(self):
         r = self.results
-        self.ready = ReadyPattern(self.commands, self.end_cycle + 1)
         resets = sorted(self.log.resets)
         for port in range(NUM_PORTS):
             outputs = sorted((o for o in self.log.outputs if o.port == port), key=lambda o: o.first)

@@ -975,7 +975,8 @@ class Predictor:
         run.cache = {}
         self.walk(period, run, forces)
         # Overruns in commit order: each is judged against the releases that
-        # the earlier ones allow, because its own force acts only after it
+        # the earlier ones allow, because its own force acts only after it.
+        # A packet without a slot commits too and forces in the same way.
         ordered = sorted((a for position, items in candidates.items() for a in items
                           if not a.framing and position - run.start >= WINDOW),
                          key=lambda a: a.c_lo)
@@ -1417,6 +1418,9 @@ def arrival_causes(predictor):
             only = held and all(x is arrival for kind, _, x in entry.outcomes if kind != "absent")
             if arrival.framing:
                 names.add("malformed")
+                # The slot grant is judged before framing
+                if arrival.slot_risk:
+                    names.add("no slot")
             else:
                 if held:
                     names.add("held")
