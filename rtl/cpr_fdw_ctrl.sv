@@ -43,6 +43,8 @@ module cpr_fdw_ctrl
   localparam logic [LAG_BITS-1:0] LAG_RESET = 16'h0010;
   localparam logic [JUMP_BITS-1:0] JUMP_RESET = 24'h00_0400;
   localparam logic [IDLE_BITS-1:0] IDLE_RESET = 24'h01_0000;
+  localparam logic [LAG_BITS-1:0] LAG_MAX = 16'h7FFF;
+  localparam logic [JUMP_BITS-1:0] JUMP_MIN = 24'h00_0001;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -195,9 +197,12 @@ module cpr_fdw_ctrl
   assign layout_with_run = 4'(antennas_log2_q) + 4'(channels_log2_q);
   assign layout_with_layout = 4'(merged[2:0]) + 4'(merged[10:8]);
 
+  // A write to an address outside the map is ignored without an error
   always_comb begin
     write_refused = 1'b0;
-    if (!register_known || register_read_only) begin
+    if (!register_known) begin
+      write_refused = 1'b0;
+    end else if (register_read_only) begin
       write_refused = 1'b1;
     end else if (is_counter || is_command || is_table_op) begin
       write_refused = !full_strobe;
@@ -213,6 +218,8 @@ module cpr_fdw_ctrl
         end
         REG_SHIFT:        write_refused = !locked_open;
         REG_CHANNEL_STEP: write_refused = !locked_open;
+        REG_LAG:          write_refused = (merged[LAG_BITS-1:0] > LAG_MAX);
+        REG_JUMP:         write_refused = (merged[JUMP_BITS-1:0] < JUMP_MIN);
         default:          write_refused = 1'b0;
       endcase
     end
@@ -392,9 +399,8 @@ module cpr_fdw_ctrl
         pready  = 1'b1;
         pslverr = write_refused;
       end else begin
-        pready  = 1'b1;
-        pslverr = !register_known;
-        prdata  = register_known ? register_value : '0;
+        pready = 1'b1;
+        prdata = register_value;
       end
     end
   end

@@ -26,7 +26,7 @@ module cpr_fdw_tables
   logic   lookup_copy;
   epoch_t lookup_epoch;
   logic   unmapped_valid;
-  logic   entry_copy_q;
+  logic   decide_copy_q;
 
   cpr_fdw_tables_commit u_commit (
       .clk             (clk),
@@ -40,7 +40,7 @@ module cpr_fdw_tables
       .lookup_copy     (lookup_copy),
       .lookup_epoch    (lookup_epoch),
       .unmapped_valid  (unmapped_valid),
-      .unmapped_copy   (entry_copy_q),
+      .unmapped_copy   (decide_copy_q),
       .done_valid      (model.done),
       .done_copy       (model.done_copy),
       .command_valid   (table_bus.command_valid),
@@ -107,7 +107,6 @@ module cpr_fdw_tables
   logic           decide_valid_q;
   lookup_result_e decide_result_q;
   logic           decide_map_check_q;
-  logic           decide_copy_q;
   epoch_t         decide_epoch_q;
   lookup_result_e decide_result;
 
@@ -141,13 +140,27 @@ module cpr_fdw_tables
   end
 
   // ---------------------------------------------------------------------------
-  // Lookup, stage two: map entry
+  // Lookup, stage two: map entry and its checks
   // ---------------------------------------------------------------------------
-  logic           entry_valid_q;
-  lookup_result_e entry_result_q;
-  logic           entry_map_check_q;
-  epoch_t         entry_epoch_q;
-  map_entry_t     entry_q;
+  // The entry is checked at the RAM output, so an unmapped header leaves the
+  // in-flight count at the edge after its lookup and never holds the idle
+  // count.
+  map_entry_t                      decide_entry;
+  logic           [ANTENNA_BITS:0] antenna_end;
+  logic                            decide_unmapped;
+  logic                            entry_valid_q;
+  lookup_result_e                  entry_result_q;
+  logic                            entry_copy_q;
+  epoch_t                          entry_epoch_q;
+  antenna_t                        entry_first_antenna_q;
+  frequency_t                      entry_frequency_q;
+
+  assign decide_entry = map_data[decide_copy_q];
+  assign antenna_end = {1'b0, decide_entry.first_antenna}
+                     + ((ANTENNA_BITS + 1)'(1) << cfg.antennas_log2);
+  assign decide_unmapped = decide_map_check_q
+                        && (!decide_entry.valid || (antenna_end > (ANTENNA_BITS + 1)'(ANTENNAS)));
+  assign unmapped_valid = decide_valid_q && decide_unmapped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -159,30 +172,23 @@ module cpr_fdw_tables
 
   always_ff @(posedge clk) begin
     if (decide_valid_q) begin
-      entry_result_q    <= decide_result_q;
-      entry_map_check_q <= decide_map_check_q;
-      entry_copy_q      <= decide_copy_q;
-      entry_epoch_q     <= decide_epoch_q;
-      entry_q           <= map_data[decide_copy_q];
+      entry_result_q        <= decide_unmapped ? LOOKUP_UNMAPPED : decide_result_q;
+      entry_copy_q          <= decide_copy_q;
+      entry_epoch_q         <= decide_epoch_q;
+      entry_first_antenna_q <= decide_entry.first_antenna;
+      entry_frequency_q     <= decide_entry.frequency;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Lookup, stage three: entry checks and response
+  // Lookup, stage three: response
   // ---------------------------------------------------------------------------
-  logic           [ANTENNA_BITS:0] antenna_end;
-  logic                            entry_unmapped;
-  logic                            response_valid_q;
-  lookup_result_e                  response_result_q;
-  epoch_t                          response_epoch_q;
-  antenna_t                        response_first_antenna_q;
-  logic                            response_copy_q;
-  frequency_t                      response_frequency_q;
-
-  assign antenna_end = {1'b0, entry_q.first_antenna} + ((ANTENNA_BITS + 1)'(1) << cfg.antennas_log2);
-  assign entry_unmapped = entry_map_check_q
-                       && (!entry_q.valid || (antenna_end > (ANTENNA_BITS + 1)'(ANTENNAS)));
-  assign unmapped_valid = entry_valid_q && entry_unmapped;
+  logic           response_valid_q;
+  lookup_result_e response_result_q;
+  epoch_t         response_epoch_q;
+  antenna_t       response_first_antenna_q;
+  logic           response_copy_q;
+  frequency_t     response_frequency_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -194,11 +200,11 @@ module cpr_fdw_tables
 
   always_ff @(posedge clk) begin
     if (entry_valid_q) begin
-      response_result_q        <= entry_unmapped ? LOOKUP_UNMAPPED : entry_result_q;
+      response_result_q        <= entry_result_q;
       response_copy_q          <= entry_copy_q;
       response_epoch_q         <= entry_epoch_q;
-      response_first_antenna_q <= entry_q.first_antenna;
-      response_frequency_q     <= entry_q.frequency;
+      response_first_antenna_q <= entry_first_antenna_q;
+      response_frequency_q     <= entry_frequency_q;
     end
   end
 

@@ -119,11 +119,20 @@ module cpr_fdw_tables_commit
   // Command
   // ---------------------------------------------------------------------------
   logic                       command_accepted;
+  logic                       command_blocked;
+  logic                       command_far;
   logic                       rebase;
+  logic signed [SEQ_BITS-1:0] command_jump;
   logic signed [SEQ_BITS-1:0] command_distance;
   seq_t                       armed_boundary;
 
-  assign command_refused = command_valid && ((state_q != COMMIT_IDLE) || !cleared);
+  // Refusal looks at the state before the edge, the arm at H after the lookup
+  assign command_jump = seq_diff(command_seq, highest_q);
+  assign command_far = !command_rebase && highest_valid_q && (command_jump > jump_limit);
+  assign command_blocked = (state_q == COMMIT_RETIRING) || (state_q == COMMIT_COPYING)
+                        || ((state_q == COMMIT_ARMED) && !command_rebase);
+
+  assign command_refused = command_valid && (command_blocked || command_far || !cleared);
   assign command_accepted = command_valid && !command_refused;
   assign rebase = command_rebase || !highest_valid_after;
   assign command_distance = seq_diff(command_seq, highest_after);
@@ -133,15 +142,23 @@ module cpr_fdw_tables_commit
   // ---------------------------------------------------------------------------
   // Retirement and swap
   // ---------------------------------------------------------------------------
-  logic retire_by_lookup;
-  logic retire_by_idle;
-  logic retire;
-  logic swap;
-  logic finish;
+  logic                       retire_by_lookup;
+  logic                       retire_by_idle;
+  logic                       retire;
+  logic                       swap;
+  logic                       finish;
+  logic signed [SEQ_BITS-1:0] boundary_ahead;
+  logic                       idle_restart;
+  logic                       idle_hold;
+  logic                       idle_reach;
 
+  assign boundary_ahead = seq_diff(boundary_q, highest_q);
   assign retire_by_lookup = lookup_valid && !lookup_seq_error && (boundary_distance >= lag_limit);
-  assign retire_by_idle = (cfg.idle != '0) && (idle_q >= cfg.idle);
-  assign retire = (state_q == COMMIT_ARMED) && (retire_by_lookup || retire_by_idle);
+  assign retire_by_idle = idle_reach && (boundary_ahead <= 1);
+
+  // A re-base of an armed commit replaces it, even on the edge it would retire
+  assign retire = (state_q == COMMIT_ARMED) && (retire_by_lookup || retire_by_idle)
+               && !command_accepted;
 
   // A lookup of this edge that still takes the active copy holds the swap too
   assign swap = (state_q == COMMIT_RETIRING)
@@ -169,7 +186,9 @@ module cpr_fdw_tables_commit
           end
         end
         COMMIT_ARMED: begin
-          if (retire) begin
+          if (command_accepted) begin
+            boundary_q <= armed_boundary;
+          end else if (retire) begin
             state_q   <= COMMIT_RETIRING;
             retired_q <= boundary_q;
           end
@@ -218,10 +237,18 @@ module cpr_fdw_tables_commit
   // ---------------------------------------------------------------------------
   // Idle time
   // ---------------------------------------------------------------------------
+  // A lookup found unmapped on this edge was never in flight, so it does not
+  // hold the count. The count runs whether or not a commit is armed.
+  assign idle_restart = lookup_valid && !lookup_seq_error;
+  assign idle_hold = flight_q[active_q]
+                   != FLIGHT_BITS'(unmapped_valid && (unmapped_copy == active_q));
+  assign idle_reach = (cfg.idle != '0) && !idle_restart && !idle_hold
+                   && (idle_q >= cfg.idle - 1'b1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_q <= '0;
-    end else if (lookup_valid || (flight_q[active_q] != '0)) begin
+    end else if (idle_restart || idle_hold) begin
       idle_q <= '0;
     end else if (idle_q != '1) begin
       idle_q <= idle_q + 1'b1;

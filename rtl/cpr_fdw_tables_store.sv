@@ -34,6 +34,7 @@ module cpr_fdw_tables_store
 
   typedef enum logic [1:0] {
     ACCESS_IDLE,
+    ACCESS_OPERATE,
     ACCESS_CAPTURE,
     ACCESS_DONE
   } access_state_e;
@@ -133,13 +134,18 @@ module cpr_fdw_tables_store
   // ---------------------------------------------------------------------------
   // APB access
   // ---------------------------------------------------------------------------
+  // A read that finds its RAM free starts in the first access cycle. Every
+  // other operation waits for the operate state, where writes and refusals
+  // complete, so that busy is taken just before their completing edge.
   access_state_e access_state_q;
-  logic          access_refused_q;
   logic          access_copy_q;
   logic          access_model_q;
   logic          access_copy;
   logic          access_port_free;
   logic          access_refuse;
+  logic          access_request;
+  logic          access_operate;
+  logic          access_reading;
   logic          access_issue;
   logic          access_write;
   logic          access_read;
@@ -155,10 +161,16 @@ module cpr_fdw_tables_store
                                 || (access_op == TABLE_OP_READ_SHADOW)));
 
   // An operation starts only once the clear has finished
-  assign access_issue = (access_state_q == ACCESS_IDLE) && access_valid && cleared_q
-                     && !access_refuse && (access_op != TABLE_OP_NONE) && access_port_free;
+  assign access_request = (access_state_q == ACCESS_IDLE) && access_valid && cleared_q;
+  assign access_operate = (access_state_q == ACCESS_OPERATE);
+  assign access_reading = (access_op == TABLE_OP_READ_ACTIVE)
+                       || (access_op == TABLE_OP_READ_SHADOW);
+
+  assign access_issue = !access_refuse && access_port_free
+                     && ((access_request && access_reading)
+                      || (access_operate && (access_op != TABLE_OP_NONE)));
   assign access_write = access_issue && (access_op == TABLE_OP_WRITE);
-  assign access_read = access_issue && (access_op != TABLE_OP_WRITE);
+  assign access_read = access_issue && access_reading;
   assign access_capture = (access_state_q == ACCESS_CAPTURE);
 
   assign map_mark = access_write && !access_model;
@@ -166,23 +178,28 @@ module cpr_fdw_tables_store
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      access_state_q   <= ACCESS_IDLE;
-      access_refused_q <= 1'b0;
-      access_copy_q    <= 1'b0;
-      access_model_q   <= 1'b0;
+      access_state_q <= ACCESS_IDLE;
+      access_copy_q  <= 1'b0;
+      access_model_q <= 1'b0;
     end else begin
+      if (access_read) begin
+        access_copy_q  <= access_copy;
+        access_model_q <= access_model;
+      end
+
       case (access_state_q)
         ACCESS_IDLE: begin
-          if (access_valid && cleared_q) begin
-            if (access_refuse || (access_op == TABLE_OP_NONE) || access_write) begin
-              access_state_q   <= ACCESS_DONE;
-              access_refused_q <= access_refuse;
-            end else if (access_read) begin
-              access_state_q   <= ACCESS_CAPTURE;
-              access_refused_q <= 1'b0;
-              access_copy_q    <= access_copy;
-              access_model_q   <= access_model;
-            end
+          if (access_read) begin
+            access_state_q <= ACCESS_CAPTURE;
+          end else if (access_request) begin
+            access_state_q <= ACCESS_OPERATE;
+          end
+        end
+        ACCESS_OPERATE: begin
+          if (access_read) begin
+            access_state_q <= ACCESS_CAPTURE;
+          end else if (access_done) begin
+            access_state_q <= ACCESS_IDLE;
           end
         end
         ACCESS_CAPTURE: begin
@@ -207,8 +224,10 @@ module cpr_fdw_tables_store
     end
   end
 
-  assign access_done = (access_state_q == ACCESS_DONE);
-  assign access_refused = access_done && access_refused_q;
+  assign access_done = (access_state_q == ACCESS_DONE)
+                    || (access_operate && (access_refuse || access_write
+                                        || (access_op == TABLE_OP_NONE)));
+  assign access_refused = access_operate && access_refuse;
 
   // ---------------------------------------------------------------------------
   // RAM ports, clear first, then the weight path, the copy-back and APB

@@ -63,6 +63,10 @@
 #define FDW_JUMP_MASK           0x00FFFFFFu
 #define FDW_IDLE_MASK           0x00FFFFFFu
 
+/* Range of LAG and JUMP, a write outside it is refused */
+#define FDW_LAG_MAX             0x00007FFFu
+#define FDW_JUMP_MIN            0x00000001u
+
 #define FDW_RUN_RESET           0x00000102u
 #define FDW_LAYOUT_RESET        0x00000000u
 #define FDW_SHIFT_RESET         0x00000011u

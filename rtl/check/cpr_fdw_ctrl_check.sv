@@ -12,6 +12,11 @@ module cpr_fdw_ctrl_check
     input logic                        pwrite,
     input logic    [APB_ADDR_BITS-1:0] paddr,
     input logic    [             31:0] pwdata,
+    input logic    [              3:0] pstrb,
+    input logic    [APB_ADDR_BITS-1:0] address,
+    input logic    [             31:0] merged,
+    input logic                        register_known,
+    input logic                        is_counter,
     input logic                        pready,
     input logic    [             31:0] prdata,
     input logic                        pslverr,
@@ -32,9 +37,15 @@ module cpr_fdw_ctrl_check
     input logic    [             31:0] count          [COUNTERS]
 );
 
-  // The lag, jump and idle fields have no rule to check
+  // The idle field and the top byte of a write have no rule to check
   logic unused_fields;
-  assign unused_fields = ^{cfg.lag, cfg.jump, cfg.idle};
+  assign unused_fields = ^{cfg.idle, merged[31:JUMP_BITS]};
+
+  logic access;
+  logic write;
+
+  assign access = psel && penable;
+  assign write  = access && pwrite;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -60,6 +71,10 @@ module cpr_fdw_ctrl_check
 
   a_command_waits_for_clear :
   assert property (@(posedge clk) disable iff (!rst_n) command_write && !cleared |-> !pready);
+
+  a_unmapped_address_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !register_known |-> pready && !pslverr && (prdata == '0));
 
   // Master side, as the APB protocol requires of the testbench or the system
   a_master_holds_transfer :
@@ -88,6 +103,10 @@ module cpr_fdw_ctrl_check
   assert property (@(posedge clk) disable iff (!rst_n)
       command_valid |-> pready && (pslverr == command_refused));
 
+  a_command_without_commit_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_write && cleared && !pwdata[0] |-> !command_valid && !pslverr);
+
   a_command_once :
   assert property (@(posedge clk) disable iff (!rst_n) command_valid |=> !command_valid);
 
@@ -109,6 +128,24 @@ module cpr_fdw_ctrl_check
       {cfg.version, cfg.size, cfg.antennas_log2, cfg.channels_log2, cfg.shift, cfg.channel_step}
   ));
 
+  a_lag_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.lag <= 16'h7FFF);
+
+  a_jump_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.jump != '0);
+
+  a_lag_range_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && (address == REG_LAG) && (merged[LAG_BITS-1:0] > 16'h7FFF) |-> pslverr);
+
+  a_jump_range_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && (address == REG_JUMP) && (merged[JUMP_BITS-1:0] == '0) |-> pslverr);
+
+  a_counter_clear_needs_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && is_counter && (pstrb != 4'hF) |-> pslverr && !counter_clear);
+
   a_layout_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cfg.size != SIZE_NONE)
@@ -116,18 +153,29 @@ module cpr_fdw_ctrl_check
       cfg.size
   ))));
 
+  // Counters and clears are gathered at module level. A net declared in a
+  // generate block has its sampled history ($past, or the antecedent of |=>)
+  // taken from the first iteration in Verilator 5.052.
+  logic [COUNTERS-1:0][31:0] count_value;
+  logic [COUNTERS-1:0]       count_clear;
+
+  always_comb begin
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      count_value[counter] = count[counter];
+      count_clear[counter] = counter_clear && (counter_index == 4'(counter));
+    end
+  end
+
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
-    logic [31:0] value;
-    logic        clear;
-
-    assign value = count[counter];
-    assign clear = counter_clear && (counter_index == 4'(counter));
-
     a_counter_only_rises :
-    assert property (@(posedge clk) disable iff (!rst_n) !clear |=> value >= $past(value));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !count_clear[counter] |=> count_value[counter] >= $past(
+        count_value[counter]
+    ));
 
     a_counter_clears :
-    assert property (@(posedge clk) disable iff (!rst_n) clear |=> value == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_clear[counter] |=> count_value[counter] == '0);
   end
 
   a_irq_registered :
