@@ -6,12 +6,17 @@ Campobasso-PR Formal Proofs
 =======
 
 The proofs run with SymbiYosys at the small build of the core (NUM_PORTS 2,
-NUM_STREAMS 4, WINDOW 4, NUM_SLOTS 8). The proofs of sections 3 and 4 take
-one unit, the free list of cpr_buffer or cpr_stream, with its neighbours
-replaced by free inputs under assumptions that state their interface
-contracts. Those of sections 7 and 8 take the whole core, with some units or
-RAMs cut in the same way. The properties are
-immediate assertions in a harness module under formal/, with helper registers
+NUM_STREAMS 4, WINDOW 4, NUM_SLOTS 8, PAYLOAD_SHIFT 2). PAYLOAD_SHIFT
+divides the payload beats of every size by a power of two, so that a
+256-byte payload takes two beats instead of eight. The first release
+answer of a packet then comes six cycles sooner (cycle 17 instead of 23 in
+section 7.3). It is 0 in the full build, which keeps the
+payload sizes of the Campobasso-PR Interface Specification. The proofs of
+sections 3 and 4 take one unit, the free list of cpr_buffer or cpr_stream,
+with its neighbours replaced by free inputs under assumptions that state
+their interface contracts. Those of sections 7 and 8 take the whole core,
+with some units or RAMs cut in the same way. The properties are immediate
+assertions in a harness module under formal/, with helper registers
 for history. The interface-level properties are also written as concurrent
 SVA in the bound checkers under rtl/check/, which run in every simulation.
 
@@ -19,22 +24,26 @@ SVA in the bound checkers under rtl/check/, which run in every simulation.
 proof and a closing count, and fails unless every proof passes. A proof that
 times out, ends undecided or cannot start counts as failed, and so does a
 model with an undriven wire. A proof listed in formal/known_failures.txt is
-reported as a known failure with its reason and is not counted.
+reported as a known failure with its reason and is not counted. A reach run
+turns covers into one assertion that they are not all reached, and passes
+only when the bounded engine finds the trace that reaches them, which shows
+that the events lie inside the depth of the bounded proofs beside it.
 
 2 Results
 =========
 
 The table below lists each proof as measured by formal/run.sh, the script
-that `make formal` calls, with FORMAL_JOBS=2. An unbounded proof holds at every depth.
-A bounded task holds in every cycle up to the stated depth from reset and
-says nothing beyond it. A cover task passes
-when every cover statement is reached within the stated number of cycles from
-reset.
+that `make formal` calls, with FORMAL_JOBS=3. An unbounded proof holds at
+every depth. A bounded task holds in every cycle up to the stated depth from
+reset and says nothing beyond it. A cover task passes when every cover
+statement is reached within the stated number of cycles from reset, and a
+reach task when its trace is found within them.
 
-The last whole run of `make formal` took 15 minutes 26 seconds of wall time
-with FORMAL_JOBS=2 on a loaded 8-core machine (23 minutes of processor
-time) and ended with 10 passed and 0 failed. A proof is stopped after 1,500 s
-and then counts as failed. The run times in the table are from that run.
+The last whole run of `make formal` took 11 minutes 19 seconds of wall
+time with FORMAL_JOBS=3 on the shared 8-core build machine (34 minutes of
+processor time) and ended with 16 passed, 0 failed and stream_prove as its
+one known failure. A proof is stopped after 1,500 s and then counts as
+failed. The run times in the table are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -46,6 +55,24 @@ and then counts as failed. The run times in the table are from that run.
      - Kind and depth
      - Run time
      - Result
+   * - stream_prove
+     - stream unit, sections 4.2 and 4.3
+     - smtbmc, yices
+     - unbounded, k-induction with k = 2
+     - 403 s
+     - undecided at the 400 s limit, known failure
+   * - stream_bmc
+     - stream commit answers, early check, flushes and attach, section 4.5
+     - abc bmc3
+     - bounded, 10 cycles
+     - 23 s
+     - pass
+   * - stream_cover
+     - stream reachability, section 4.4
+     - smtbmc, bitwuzla
+     - cover, 15 cycles
+     - 80 s
+     - pass
    * - freelist_prove
      - free list, section 3
      - smtbmc, bitwuzla
@@ -58,54 +85,108 @@ and then counts as failed. The run times in the table are from that run.
      - cover, 20 cycles
      - 8 s
      - pass
-   * - stream_bmc
-     - stream commit answers, early check, flushes and attach, section 4.5
-     - abc bmc3
-     - bounded, 10 cycles
-     - 26 s
-     - pass
-   * - stream_cover
-     - stream reachability, section 4.4
-     - smtbmc, bitwuzla
-     - cover, 15 cycles
-     - 156 s
-     - pass
-   * - core_epoch
-     - arming, release route and epoch, header rewrite, section 8
-     - abc bmc3
-     - bounded, 21 cycles
-     - 269 s
-     - pass
-   * - core_fill
-     - fill decision within T x TICK + 8 cycles of t_due, section 8
-     - abc bmc3
-     - bounded, 20 cycles
-     - 157 s
-     - pass
    * - core_slots
      - slot conservation, section 7
      - abc bmc3
-     - bounded, 19 cycles
-     - 158 s
+     - bounded, 18 cycles
+     - 204 s
      - pass
    * - core_order
      - consecutive output of the watched stream, section 7
      - abc bmc3
-     - bounded, 26 cycles
-     - 51 s
+     - bounded, 27 cycles
+     - 79 s
      - pass
    * - core_drop
      - late and duplicate packets never released or sent, section 7
      - abc bmc3
-     - bounded, 24 cycles
-     - 403 s
+     - bounded, 20 cycles
+     - 168 s
+     - pass
+   * - core_fill
+     - fill decision within T x TICK + 8 cycles of t_due, section 7
+     - abc bmc3
+     - bounded, 27 cycles
+     - 113 s
      - pass
    * - core_reach
      - covers of section 7.3 in one trace
      - abc bmc3
-     - reach within 30 cycles
-     - 408 s
-     - pass, all reached by cycle 26
+     - reach within 20 cycles
+     - 41 s
+     - pass, trace found
+   * - core_order_reach
+     - two consecutive headers of the watched stream at the output, section 7.3
+     - abc bmc3
+     - reach within 27 cycles
+     - 62 s
+     - pass, trace found
+   * - core_fill_reach
+     - first beat of the fill of s at the output, section 7.3
+     - abc bmc3
+     - reach within 27 cycles
+     - 42 s
+     - pass, trace found
+   * - core_drop_reach
+     - tagged header written to the output FIFO, section 7.3
+     - abc bmc3
+     - reach within 20 cycles
+     - 27 s
+     - pass, trace found
+   * - core_epoch
+     - arming, release route and epoch, header rewrite, section 8
+     - abc bmc3
+     - bounded, 21 cycles
+     - 140 s
+     - pass
+   * - core_move
+     - the same across a move or detach, section 8
+     - abc bmc3
+     - bounded, 22 cycles
+     - 439 s
+     - pass
+   * - core_move_reach
+     - header written after a commit that moves the watched stream, section
+       8.3
+     - abc bmc3
+     - reach within 22 cycles
+     - 69 s
+     - pass, trace found
+   * - epoch_fill
+     - fill decision of the earliest hole at T = 1, section 8
+     - abc bmc3
+     - bounded, 20 cycles
+     - 114 s
+     - pass
+
+None of the five core properties is proved unbounded. Their bounded runs
+reach the events below, each shown by a reach or cover run inside the depth,
+except where marked as not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Event
+     - Within the depth
+   * - slot conservation
+     - a slot granted, written, held, released, read, freed and granted
+       again
+     - no (not by cycle 21, depth 18); a release answer with a
+       slot at cycle 17
+   * - late and duplicate never emitted
+     - the tagged packet at the output
+     - no (cycle 24, depth 20); its header in the output FIFO at cycle 19
+   * - consecutive output per stream
+     - two consecutive headers of the watched stream at the output
+     - yes (cycle 26, depth 27)
+   * - epoch atomicity
+     - a header after a commit that moves a stream
+     - yes (cycle 21, depth 22)
+   * - fill within the timeout plus the bound
+     - the first beat of a fill at the output
+     - yes (cycle 21, depth 27)
 
 3 Slot conservation
 ===================
@@ -169,7 +250,8 @@ The environment contracts are listed below.
   an input.
 * Each input has one packet in flight, commits it after its lookup and holds
   the commit until it is taken. Its slot is held by no stream and is not in
-  flight on the other input.
+  flight on the other input. Any packet may commit without a slot, as one
+  dropped for want of a slot does.
 * Each output picks a stream from its releasable vector, holds the request
   until it is taken and picks again at the earliest in the answer cycle.
 * One flush command is in flight at a time, for any stream number.
@@ -196,6 +278,8 @@ The properties are checked at every cycle:
   decided, duplicate when it is held, held when it is inside the window, free
   and not decided, and overrun otherwise, so a late or duplicate packet is
   never held and never released;
+* a commit without a slot holds nothing, and is answered late where the
+  verdict would be held, while its overrun moves F as any other;
 * a commit answered late or duplicate by the early check at lookup is
   answered late, or late or duplicate, at its commit;
 * a release is taken only for a head that is held or decided and attached,
@@ -222,13 +306,43 @@ the environment models. They also bound the sequence registers below 2^30,
 state that a stream attached nowhere holds nothing, and that a request or a
 releasable bit always names a head that is ready and not already in flight.
 
-The prove task still does not decide. Its induction step stayed open for
-400 s with yices at k = 2 and for 5 minutes with the sequence width cut to
-12 bits in a copy of the package. abc pdr had proved 99 of about 840
-assertions after 5.5 minutes, and on the properties alone after a signal
-correspondence pass (scorr) 7 of about 300 after 3 minutes. The task is kept in formal/stream/stream.sby but is not
-run by `make formal`, and the stream properties are proved only by the
-bounded run of section 4.5.
+These invariants alone left the induction step open for 400 s. Three
+strengthening invariants were added: a stream that holds a position is
+attached in some copy, every held position is attached in the copy that its
+sequence selects, and a running flush point lies at most W past NE. With
+them the induction step answered within three minutes, twice, each time
+with a counterexample from an unreachable state. The first showed a flush
+point at the boundary B of an earlier commit after its swap, so the flush
+invariant now allows a point at B only while a commit that detaches the
+stream is armed. The second showed a flush taken in the cycle of an arm
+that attaches its stream, where the unit takes the arm first and captures
+a different point than the reference while no flush runs, so the flush
+stream and point are now compared only while a flush runs. The next run
+did not decide.
+
+The prove task (stream_prove) is run by `make formal` and listed in
+formal/known_failures.txt until it decides. The attempts and their best
+figures are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Attempt
+     - Engine and limit
+     - Result
+   * - invariants above, k = 2
+     - smtbmc yices, 400 s
+     - base case passes, induction step open at the limit
+   * - invariants above
+     - abc pdr, 900 s
+     - 97 of 347 assertions proved, frame 7 reached, undecided
+   * - invariants above, k = 2
+     - smtbmc bitwuzla, 1,200 s
+     - base case passes, induction step open at the limit
+
+The stream properties are therefore proved only by the bounded run of
+section 4.5, and at the core level by the bounded runs of sections 7 and 8.
 
 4.4 Reachability
 ----------------
@@ -259,9 +373,10 @@ therefore covers the commit verdicts, the early check, the flush answers and
 the attach step of the first commit. A release answer comes at cycle 13 at
 the earliest (the cover task first reaches a held one at cycle 14), so no
 formal run checks release order, fill identity or the route and epoch of a
-release in this harness. Those are asserted in simulation (section 5), and
-the route and epoch of a release are also checked at the core level
-(section 8).
+release in this harness. Those are asserted in simulation (section 5).
+Release order is also checked at the core level by core_order (section 7),
+and the route and epoch of a release by core_epoch and core_move (section
+8).
 
 5 Checkers in simulation
 ========================
@@ -296,21 +411,22 @@ answer, in answer order, while the output has stayed enabled since reset.
 The following were not proved, for the reasons given.
 
 * The stream properties of sections 4.2 and 4.3 at every depth. The base
-  case holds, but the induction step did not decide within the run time with
-  yices (k = 1 and k = 2), bitwuzla or boolector (k = 2), nor at two streams
-  (section 4.3). The bounded run of section 4.5 stops before the first
-  release answer, so release order and fill identity are checked only by
-  cpr_core_check in simulation, and the commit and flush answers past cycle
-  10 only by the unit testbench.
-* Reachability of a fill release answer (section 4.4).
-* The fill bound past the depth of section 8, and the first fill beat at an
-  idle output within 24 cycles of the decision, which lies about 42 cycles
-  after reset at the earliest. The bound at the wire is measured by the
-  target 3 test, and the decision bound of a head is asserted in
-  cpr_core_epoch_check in every simulation.
-* Tick prescalers other than 2 and timeouts other than one tick. The record
-  write and read schedule is checked only for these settings (section 8).
-* Wrap-around of the 32-bit sequence space, and resets after the first.
+  case holds, but the induction step did not decide within the run time
+  (section 4.3), so stream_prove is a known failure. The bounded run of
+  section 4.5 stops before the first release answer, so in this harness
+  release order and fill identity are checked only by cpr_core_check in
+  simulation, and the commit and flush answers past cycle 10 only by the
+  unit testbench. At the core level release order is checked by core_order
+  and the route and epoch of releases by core_epoch and core_move.
+* Any of the five core properties at every depth (section 2). Slot
+  conservation and the drop property end before the events listed there.
+* Reachability of a fill release answer in the stream harness (section
+  4.4). A fill at the output is reached in the whole core (section 7.3).
+* Tick prescalers other than 2 and timeouts over two ticks. The record
+  write and read schedule is checked only for these settings (sections 7
+  and 8).
+* Wrap-around of the 32-bit sequence space past the few positions of
+  section 7.1.
 * Slot conservation of the whole cpr_buffer with its write and read stages.
   A bounded run of the whole buffer at the small size, with the banks cut,
   needed minutes for each cycle past the eleventh, so the stages were left
@@ -320,8 +436,9 @@ The following were not proved, for the reasons given.
   timing together. It is asserted in cpr_buffer_check in simulation.
 * cpr_ingress and cpr_ctrl. The remap side of epoch atomicity (a lookup
   reads the copy its sequence selects) is an assumption of the stream proof.
-  The core run of section 8 takes it from the remap itself, but for table
+  The core runs of section 8 take it from the remap itself, but for table
   contents that agree with the route records only.
+* Payloads longer than two beats in the core runs (PAYLOAD_SHIFT 2).
 
 7 Whole core
 ============
@@ -334,9 +451,9 @@ small build with every unit in place: ingress, remap, stream, buffer, egress
 and control. Its free inputs drive the packet inputs, the output tready and
 an APB4 master, and reset may be applied again in any cycle after the first.
 The harness reaches unit interfaces and a few registers of the free list, the
-ingress and the remap by hierarchical reference. The reductions below shorten
-the path from reset to the first output header to 22 cycles and keep the
-model small enough for a bounded run.
+ingress, the remap and the stream contexts by hierarchical reference. The
+reductions below shorten the paths from reset to the events of section 7.3
+and keep the model small enough for a bounded run.
 
 * The table is written before the start. The proof script cuts the route
   records of both copies and the read data of both table RAMs and drives
@@ -351,7 +468,8 @@ model small enough for a bounded run.
   commit that attaches a stream also re-bases G.
 * Table writes and commits run through the APB slave and the remap as
   usual: the commit arms, waits for retire, swaps and advances the epoch.
-  The routes do not change, so attach, detach and move are not covered.
+  The routes do not change, so attach, detach and move are left to the
+  move task of section 8.
 * The table clear is a cut point held at its last index, so it ends one
   cycle after reset.
 * Payload beats are zero and the packet banks are replaced by a model that
@@ -365,11 +483,11 @@ model small enough for a bounded run.
   timeout of 1 or 2 ticks, L of 1 to 3, J of 1 to L and an admission bound
   of 0 to 63 cycles, chosen freely at reset and then held. Stream and output
   caps (0 to 15) and the output enables change freely in every cycle.
-* Packets are a header and eight payload beats. Each input may send one
-  faulty packet: a header that fails the check, a partial tkeep, or a tlast
-  away from the ninth beat (truncated or oversized). The ingress checksum
-  sum is a cut point that equals 0xFFFF except for that fault, so the
-  checksum unit itself is not covered.
+* Packets are a header and two payload beats (PAYLOAD_SHIFT 2). Each input
+  may send one faulty packet: a header that fails the check, a partial
+  tkeep, or a tlast away from the third beat (truncated or oversized). The
+  ingress checksum sum is a cut point that equals 0xFFFF except for that
+  fault, so the checksum unit itself is not covered.
 * Header source is 0 and the group is 0 to 3. Sequence numbers and APB
   boundaries lie within eight of zero (0 to 7 and 2^32 - 8 to 2^32 - 1), so
   packets arrive on both sides of the 2^32 wrap of NE = 0.
@@ -419,6 +537,22 @@ only after a held answer, with its own sequence, and never when its sequence
 had already been released before it arrived. A late or duplicate packet is
 therefore never released or sent. A fill header carries user flags zero.
 
+The fill bound is checked for one position s of the watched stream, chosen
+freely near zero, with t_due the first cycle in which G >= s + L. A position
+made due by the re-base of the first commit is left out, because the
+re-base sets G_exp with G and so decides it at once. The fill task asserts:
+
+* s does not expire (G_exp - L < s) before T x TICK cycles after t_due,
+  unless it is held or has left;
+* from T x TICK + 8 cycles after t_due on, s is held, has left, or is
+  decided (expired, below F, or below a running flush point).
+
+With a timeout of 1 or 2 ticks at a prescaler of 2 this is a decision within
+10 or 12 cycles of t_due, for every t_due inside the depth, inside the
+T x TICK + 128 cycles of the Campobasso-PR Interface Specification, section
+7.2. A commit without a slot (a packet dropped for want of a slot) names no
+slot and is left out of the slot states.
+
 The same slot and output properties are concurrent assertions in
 cpr_core_check, at full size in every top-level test. There the outputs are
 checked against the release answers of each output: every header matches an
@@ -431,88 +565,99 @@ so a late or duplicate packet is never held and never leaves.
 7.3 Reach
 ---------
 
-Covers are turned into assertions of the reach task and found with the
+Covers are turned into assertions of the reach tasks and found with the
 bounded engine. The cover task of formal/core/core.sby (smtbmc with
 bitwuzla) did not get past cycle 12 in four minutes, and btormc took 90 s to
-cycle 10, so neither is used. A reach run passes when the engine finds the trace. The table below
-gives the first cycle after reset at which each cover is reached, from one
-run per cover by hand with the macro REACH set to its index. The core_reach
-task of `make formal` asks for one trace that reaches all of them except
-those marked.
+cycle 10, so neither is used. The table below gives the first cycle after
+reset at which each cover is reached, from one run per cover by hand with
+the macro REACH set to its index, all with PAYLOAD_SHIFT 2. The core_reach
+task of `make formal` asks for one trace that reaches every cover marked
+"all". Three covers have a reach task of their own in `make formal`, at the
+depth of the bounded task whose event they show.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 52 14 14
+   :widths: 8 50 14 28
 
    * - Index
      - Cover
      - First cycle
-     - In core_reach
+     - Reach task
    * - 7
      - a lookup answered late by the early check
      - 6
-     - yes
+     - all
    * - 5
      - a flush command accepted
      - 7
-     - yes
+     - all
    * - 4
      - a slot returned from being written, after a truncated packet
      - 11
-     - yes
+     - all
    * - 6
      - a commit answered late
-     - 18
-     - yes
+     - 12
+     - all
+   * - 11
+     - a real release answer of the tagged packet
+     - 17
+     - all
+   * - 12
+     - the header of the tagged packet written to the output FIFO
+     - 19
+     - all, and core_drop_reach (20 cycles)
    * - 0
      - a header of the watched stream at its output
-     - 22
-     - yes
+     - 21
+     - none, comes before cover 1
    * - 2
      - a fill header of the watched stream at its output
-     - 22
-     - yes
+     - 21
+     - none, cover 14 is one
+   * - 14
+     - the first beat of the fill of s at its output, after t_due
+     - 21
+     - core_fill_reach (27 cycles)
    * - 10
      - a second release answer of the watched stream
-     - 23
-     - yes
+     - 22
+     - none, comes before cover 1
    * - 9
      - a second header of the watched stream written to the output FIFO,
        consecutive to the first
-     - 25
-     - yes
-   * - 11
-     - a real release answer of the tagged packet
-     - 23
-     - yes
-   * - 12
-     - the header of the tagged packet written to the output FIFO
-     - 25
-     - yes
+     - 24
+     - none, comes before cover 1
    * - 3
      - the tagged packet at the output
-     - not by 28
-     - no
+     - 24
+     - none
    * - 1
-     - a second header of the watched stream at the output
-     - not by 28
-     - no
+     - a second header of the watched stream at the output, consecutive to
+       the first
+     - 26
+     - core_order_reach (27 cycles)
+   * - 13
+     - a slot granted again after it was written, held, released, read and
+       freed
+     - not by 21
+     - none
    * - 8
      - two headers at each output
      - not run
-     - no
+     - none
 
 7.4 Results
 -----------
 
-The runs are listed below with their wall time on the loaded build machine,
-model build included. core_order, core_drop, core_slots and core_reach are
-entries of formal/run.sh (`make formal`). The depth of each bounded task is
-the largest that finished within about six minutes.
+The runs are listed below with their wall time, model build included. The
+tasks named core_* are entries of formal/run.sh (`make formal`), and their
+times are those of the run of section 2. The depth of each bounded task is
+the largest that finished within about six minutes on the loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 30 12 22 10 12
+   :widths: 16 30 12 20 10 12
 
    * - Proof
      - Properties
@@ -523,74 +668,109 @@ the largest that finished within about six minutes.
    * - core_order
      - order of the watched stream, section 7.2
      - abc bmc3
-     - bounded, 26 cycles
-     - 47 s
+     - bounded, 27 cycles
+     - 79 s
+     - pass
+   * - core_fill
+     - fill bound of s, section 7.2
+     - abc bmc3
+     - bounded, 27 cycles
+     - 113 s
      - pass
    * - core_drop
      - tagged packet, section 7.2
      - abc bmc3
-     - bounded, 24 cycles
-     - 388 s
+     - bounded, 20 cycles
+     - 168 s
      - pass
    * - core_slots
      - slot conservation, section 7.2
      - abc bmc3
-     - bounded, 19 cycles
-     - 223 s
+     - bounded, 18 cycles
+     - 204 s
      - pass
    * - core_reach
-     - covers of section 7.3 in one trace
+     - covers marked "all" in section 7.3, in one trace
      - abc bmc3
-     - reach within 30 cycles
-     - 226 s
-     - pass, all reached at cycle 26
-   * - core_prove
-     - slot conservation, unbounded (run by hand)
+     - reach within 20 cycles
+     - 41 s
+     - pass, trace found
+   * - core_order_reach
+     - cover 1 of section 7.3
+     - abc bmc3
+     - reach within 27 cycles
+     - 62 s
+     - pass, trace found
+   * - core_fill_reach
+     - cover 14 of section 7.3
+     - abc bmc3
+     - reach within 27 cycles
+     - 42 s
+     - pass, trace found
+   * - core_drop_reach
+     - cover 12 of section 7.3
+     - abc bmc3
+     - reach within 20 cycles
+     - 27 s
+     - pass, trace found
+   * - drop, deeper (run by hand)
+     - tagged packet
+     - abc bmc3
+     - bounded, 25 cycles
+     - stopped after 9 minutes
+     - cycle 20 still open after 7 minutes
+   * - slots, deeper (run by hand)
+     - slot conservation
+     - abc bmc3
+     - bounded, 19 cycles
+     - stopped after 8 minutes
+     - held 18 cycles (5.5 minutes), cycle 19 open
+   * - core_prove (run by hand, eight-beat payloads)
+     - slot conservation, unbounded
      - abc pdr
      - unbounded
      - 400 s
      - undecided at frame 9 when stopped
-   * - order, deeper (run by hand)
-     - order of the watched stream
-     - abc bmc3
-     - bounded, 34 cycles
-     - 154 s to the failure
-     - failed at cycle 30 (section 7.5). With the changed monitor it held
-       28 cycles when it was stopped after 6 minutes
 
-The order task at 26 cycles holds the first output header (cycle 22), two
-consecutive release answers (23) and two consecutive headers written to the
-output FIFO (25), after the early and late drops, the flush and the
-truncation. The drop task at 24 cycles holds the first real release of the
-tagged packet (23). It does not reach the header of that packet, which is
-written at cycle 25 and leaves after cycle 28. The slot task at 19 cycles
-holds grants, write beats, truncation with its release token and slot
-return, the flush, commit answers up to the first late one (18) and fill
-release answers (18). It does not reach a release answer that carries a
-slot, or the reads and frees that follow it, which come from cycle 23. Each
-bmc3 cycle past these depths took two to three times the previous one.
-smtbmc with boolector took 56 s to reach cycle 8 of the slot task, which
-bmc3 passed in two seconds.
+The order task at 27 cycles holds two consecutive headers of the watched
+stream at the output (cycle 26), after the early and late drops, the flush
+and the truncation. The fill task at 27 cycles checks the lower bound for
+every t_due inside the depth and the upper bound for every t_due up to cycle
+16 (one tick) or 14 (two ticks), and holds the first beat of the fill of s
+at the output (cycle 21). The drop task at 20 cycles holds the
+first real release of the tagged packet (17) and its header written to the
+output FIFO (19), but not the tagged packet at the output (24). The slot
+task at 18 cycles holds grants, write beats, truncation with its release
+token and slot return, the flush, commit answers up to the first late one
+(12) and the first release answer that carries a slot (17). It ends before
+the reads and frees that follow that answer, and a slot granted again after
+a full lap (not by cycle 21) is not reached. Each bmc3 cycle past these
+depths took two to three times the previous one. With PAYLOAD_SHIFT 2 the
+early cycles hold more events than with eight-beat payloads, so each cycle
+costs more, and the drop and slot tasks stop at fewer cycles than before
+(24 and 19) while reaching more of the events. smtbmc with boolector took
+56 s to reach cycle 8 of the slot task, which bmc3 passed in two seconds.
 
 7.5 Failure found
 -----------------
 
-The order task at 34 cycles failed at cycle 30. The watched stream is on
-output 0, and OUTPUT_EN bit 0 is low for the single cycle 18. The egress
-picks the stream at cycle 19, while its registered enable is still low. The
-request is taken at cycle 20, after the enable is back, and is answered
-with sequence 1 (a fill) at cycle 23. The egress discards that answer,
-because it fixes the fate of a request when it picks it, and the next header
-carries sequence 2. The Interface Specification (section 12) did not say
-which cycle decides the fate of such a release. It now says that the fate
-is fixed at the request, which is what the egress does, because a pick at a
-disabled output reserves a place in the free queue instead of the
-descriptor queue. cpr_core_check and the order monitor of the harness were
-changed to match: an answer is skippable when the output was disabled in
-some cycle from the one before the previous answer of that output, and once
-the watched output has been disabled a header may skip forward but never
-back. The order task runs at 26 cycles in make formal, because each cycle
-beyond that roughly doubles its run time.
+With eight-beat payloads, the order task at 34 cycles failed at cycle 30.
+The watched stream is on output 0, and OUTPUT_EN bit 0 is low for the single
+cycle 18. The egress picks the stream at cycle 19, while its registered
+enable is still low. The request is taken at cycle 20, after the enable is
+back, and is answered with sequence 1 (a fill) at cycle 23. The egress
+discards that answer, because it fixes the fate of a request when it picks
+it, and the next header carries sequence 2. The Interface Specification
+(section 12) did not say which cycle decides the fate of such a release. It
+now says that the fate is fixed at the request, which is what the egress
+does, because a pick at a disabled output reserves a place in the free queue
+instead of the descriptor queue. cpr_core_check and the order monitor of the
+harness were changed to match: an answer is skippable when the output was
+disabled in some cycle from the one before the previous answer of that
+output, and once the watched output has been disabled a header may skip
+forward but never back. With the eight-beat payloads of that time the order
+task ran at 26 cycles in `make formal`. It now runs at 27 cycles with
+PAYLOAD_SHIFT 2.
 
 7.6 Left out
 ------------
@@ -598,18 +778,26 @@ beyond that roughly doubles its run time.
 * Payload data and read after write, the ingress checksum unit, table
   entries 4 to 1,023, tick prescalers other than 2 and timeouts over 2
   ticks.
-* Route changes: attach, detach and move of a stream, and the restart of a
-  stream at a commit boundary. NE starts at 0 and moves by a few, so the 2^32
-  wrap is covered only for packets that arrive from the far side of it.
+* Route changes in this harness: attach, detach and move of a stream, and
+  the restart of a stream at a commit boundary. Moves and detaches are
+  checked by the move task of section 8. NE starts at 0 and moves by a few,
+  so the 2^32 wrap is covered only for packets that arrive from the far side
+  of it.
 * Register changes of RUN, LAG, TIMEOUT, JUMP, ADMIT and TICK while traffic
   runs, and APB reads.
-* Everything after the depth of each task: in the slot task the release,
-  read and free side and the discard at a disabled output, in the drop task
-  the tagged packet in the output FIFO and at the output, and in the order
-  task a second header of the stream at the output (not reached by cycle
-  28). These are checked by cpr_core_check in simulation.
+* Everything after the depth of each task. The slot task (18 cycles) ends
+  just after the first release answer that carries a slot (cycle 17), so
+  the read and free side, the return of a read slot and the discard at a
+  disabled output are not checked, and no run reaches a slot granted again
+  after a full lap (not by cycle 21). The drop task (20 cycles) reaches the
+  header of the tagged packet in the output FIFO (cycle 19) but not the
+  tagged packet at the output (cycle 24). These are checked by
+  cpr_core_check in simulation.
+* The full payload sizes. PAYLOAD_SHIFT 2 gives every packet two payload
+  beats, so beat counts from three to 32 and the output FIFO filled with
+  long packets are left out.
 * An unbounded proof. abc pdr on the slot property alone did not decide, and
-  no strengthening invariant was written.
+  no strengthening invariant was written for the core.
 
 8 Epoch atomicity and fill bound
 ================================
@@ -655,6 +843,18 @@ below. Each abstraction is listed with what it leaves out.
   input and no flush, and every output is ready. With three writes, two
   commits, a flush and three lookups per input the sixteenth cycle alone
   took more than two minutes.
+* Route changes. In the epoch task both copies start detached, so its one
+  commit attaches streams. The move task starts from the state after an
+  attaching commit and a shadow write: the watched stream is attached on a
+  free output in the active copy, and on a free output or detached in the
+  shadow copy, every other stream is detached, and G is valid at 0. Its
+  commit therefore moves, keeps or detaches the watched stream, and its one
+  table write may change the shadow copy again. For this start the proof
+  script cuts the two record copies of the remap, which then follow the
+  reference of section 8.2, and the valid flag of G. The record update of
+  the remap is therefore checked by the epoch task only. G_exp is first
+  loaded T ticks after reset, where after a real re-base it is set at once,
+  which can only delay fills.
 
 8.2 Properties
 --------------
@@ -667,7 +867,7 @@ counted at each swap. One stream and one sequence s are chosen by free
 constants. Their route is the shadow route with E + 1 when a commit is armed
 and s >= B, and the active route with E otherwise.
 
-The epoch task asserts, in every cycle:
+The epoch and move tasks assert, in every cycle:
 
 * at each arm, B and E equal the reference;
 * the release answer of the watched stream and sequence carries the
@@ -691,17 +891,21 @@ Specification, section 7.2.
 8.3 Depth and results
 ---------------------
 
-Both tasks are bounded runs with abc bmc3 and are part of `make formal`.
-Two further tasks of formal/core_epoch/core_epoch.sby were run by hand to
-show what the depths reach. cover_fill is a cover task. reach_epoch is the
-epoch task with one added assertion that the watched header write never
-happens, so its counterexample gives the first cycle in which the header
-check applies. sby ends that task in an error while it converts the abc
-trace, after abc has reported the failing cycle. A cover task for the epoch
-properties with smtbmc and bitwuzla did not finish in 500 s.
+The epoch, move and fill tasks are bounded runs with abc bmc3, and the
+reach_move_header task is a reach run. All four are part of `make formal`
+(core_epoch, core_move, epoch_fill and core_move_reach). The reach tasks
+hold one assertion that is meant to fail, so that its counterexample gives
+the first cycle of an event: reach_epoch the first header written for a
+held packet of the watched stream, reach_move the first release answer of
+the watched sequence by the new route of a moved stream, and
+reach_move_header the first header written for it. The epoch assertions
+are left out of the reach tasks, so that no other failure can stand in for
+the event.
+cover_fill is a cover task. A cover task for the epoch properties with
+smtbmc and bitwuzla did not finish in 500 s.
 
-The table below lists the four tasks. The times of core_epoch and core_fill
-are those of the `make formal` run of section 2.
+The table below lists the tasks. The times of the tasks in `make formal`
+are those of the run of section 2, and the others were run by hand.
 
 .. list-table::
    :header-rows: 1
@@ -717,26 +921,45 @@ are those of the `make formal` run of section 2.
      - arming, release route and epoch, header rewrite, section 8.2
      - abc bmc3
      - bounded, 21 cycles
-     - 101 s
+     - 140 s
      - pass
-   * - core_fill
+   * - core_move
+     - the same, from an attached start, section 8.1
+     - abc bmc3
+     - bounded, 22 cycles
+     - 439 s
+     - pass
+   * - core_move_reach (reach_move_header)
+     - header written for a release by the new route of a moved stream
+     - abc bmc3
+     - reach within 22 cycles
+     - 69 s
+     - pass, trace found, at cycle 21
+   * - epoch_fill
      - fill decision bound, section 8.2
      - abc bmc3
      - bounded, 20 cycles
-     - 103 s
+     - 114 s
      - pass
+   * - reach_move
+     - release answer by the new route of a moved stream
+     - abc bmc3
+     - bounded, 20 cycles
+     - 57 s
+     - fails as meant, at cycle 19
    * - reach_epoch
      - first header check of a held packet
      - abc bmc3
      - bounded, 21 cycles
-     - 66 s
+     - 32 s
      - fails as meant, at cycle 18
    * - cover_fill
      - fill decided at the bound, not expired at T x TICK
      - smtbmc, bitwuzla
      - cover, 20 cycles
      - 335 s
-     - pass, at cycles 19 and 11
+     - pass, at cycles 19 and 11 (before PAYLOAD_SHIFT, which the fill
+       task does not depend on, because it takes no release)
 
 The depths are set by the run time. In the fill task the shadow write, the
 arm with its re-base and two lookups that move G past s + L put t_due at
@@ -744,24 +967,32 @@ cycle 9 at the earliest, and the cover reaches a decision 10 cycles later,
 at cycle 19. The upper bound is therefore checked for the earliest t_due
 only, in which the first tick after t_due comes one cycle later, the later
 of the two tick phases. The lower bound is checked for every t_due up to
-cycle 17.
+cycle 17. The fill bound for every t_due, at timeouts of one and two ticks,
+and the fill at the output are checked in the whole core (section 7).
 
 In the epoch task the first header of a held packet of the watched stream
-is written at cycle 18, so the run checks the header rewrite in cycles 18
-to 20 and the release answer a few cycles before. With one commit command
-the only commit is the re-base that attaches the stream, and it retires as
-soon as its hold-off ends, because no stream is attached in the active copy.
-The checked packets therefore leave by the active copy after the swap, with
-E = 1, and the arming checks apply to that one re-base. A boundary crossing
-between two different routes, a late commit, a fill header and a header
-written while a commit is armed lie beyond the budget and depth.
+is written at cycle 18. With one commit command the only
+commit is the re-base that attaches the stream, and it retires as soon as
+its hold-off ends, because no stream is attached in the active copy. The
+checked packets therefore leave by the active copy after the swap, with
+E = 1, and the arming checks apply to that one re-base.
+
+In the move task the commit finds the watched stream attached, so it arms
+at N when N is ahead of G and at G + 1 otherwise (a late commit), and the
+stream is moved to another output, kept, or detached at B. The release
+answer of a packet at or past B by the new route is reached at cycle 19 and
+the header written for it at cycle 21, both inside the depth, so the route
+and epoch of a release and the header rewrite across a move are checked.
+The last two cycles of the move task took about five of its eight minutes
+when run alone.
 
 8.4 Left out
 ------------
 
-* Everything past the depth of each task: a second commit, a retirement
-  with a detach, fills at the output and packets of several streams on one
-  output.
-* The abstractions of section 8.1.
+* Everything past the depth of each task: a retirement after a detach, a
+  second commit, fills at the output in this harness and packets of several
+  streams on one output.
+* The abstractions of section 8.1, in particular the start of the move task
+  and its cut record copies.
 * Release order and fill identity, which belong to the stream proof
   (section 4).

@@ -13,23 +13,30 @@ fi
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$1" || exit 2
 build=$(cd "$1" && pwd)
-jobs=${FORMAL_JOBS:-2}
+jobs=${FORMAL_JOBS:-3}
 
 # -----------------------------------------------------------------------------
 # Proofs: name, folder, sby file, task, engine, kind and depth
 # -----------------------------------------------------------------------------
 # The longest proofs go first so that the short ones fill in beside them.
 proofs=(
-  "core_drop       core    core.sby      drop   abc-bmc3         bmc-24"
-  "core_reach      core    core.sby      reach  abc-bmc3         reach-30"
-  "core_epoch      core_epoch  core_epoch.sby  epoch  abc-bmc3     bmc-21"
-  "core_slots      core    core.sby      slots  abc-bmc3         bmc-19"
-  "core_fill       core_epoch  core_epoch.sby  fill   abc-bmc3     bmc-20"
-  "stream_cover    stream  stream.sby    cover  smtbmc-bitwuzla  cover-15"
-  "core_order      core    core.sby      order  abc-bmc3         bmc-26"
-  "stream_bmc      stream  stream.sby    bmc    abc-bmc3         bmc-10"
-  "freelist_prove  buffer  freelist.sby  prove  smtbmc-bitwuzla  k-induction-2"
-  "freelist_cover  buffer  freelist.sby  cover  smtbmc-bitwuzla  cover-20"
+  "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22"
+  "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2"
+  "core_slots        core        core.sby        slots              abc-bmc3         bmc-18"
+  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20"
+  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21"
+  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27"
+  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20"
+  "core_move_reach   core_epoch  core_epoch.sby  reach_move_header  abc-bmc3         reach-22"
+  "core_order        core        core.sby        order              abc-bmc3         bmc-27"
+  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27"
+  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15"
+  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27"
+  "core_reach        core        core.sby        reach              abc-bmc3         reach-20"
+  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20"
+  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10"
+  "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2"
+  "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20"
 )
 
 # Proofs expected to fail, one per line: name and reason
@@ -85,7 +92,7 @@ run_one() {
     verdict=ERROR
   fi
 
-  printf '%-5s %-15s %-16s %-14s %4d s\n' "$verdict" "$name" "$engine" "$depth" \
+  printf '%-5s %-16s %-16s %-14s %4d s\n' "$verdict" "$name" "$engine" "$depth" \
     "$((end - start))" > "$build/$name.result"
 }
 

@@ -12,6 +12,9 @@
 `ifndef DROP_CHECKS
 `define DROP_CHECKS 1'b1
 `endif
+`ifndef FILL_CHECKS
+`define FILL_CHECKS 1'b1
+`endif
 
 module cpr_core_formal
   import cpr_pkg::*;
@@ -19,7 +22,8 @@ module cpr_core_formal
     parameter int NUM_PORTS   = 2,
     parameter int NUM_STREAMS = 4,
     parameter int WINDOW      = 4,
-    parameter int NUM_SLOTS   = 8
+    parameter int NUM_SLOTS   = 8,
+    parameter int PAYLOAD_SHIFT = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,7 +54,8 @@ module cpr_core_formal
     input logic [5:0] in_admit,
     input logic [3:0] in_stream_cap,
     input logic [3:0] in_output_cap,
-    input logic [1:0] in_enable
+    input logic [1:0] in_enable,
+    input seq_t       in_fill_seq
 );
 
   localparam int SLOT_INDEX_BITS = $clog2(NUM_SLOTS);
@@ -71,8 +76,9 @@ module cpr_core_formal
   // The picked packet carries this user flag value, every other one zero
   localparam user_flags_t TAG_FLAGS = 7'h01;
 
-  // A well-formed packet is a header and eight payload beats
-  localparam int LAST_BEAT = 8;
+  // A well-formed packet is a header and the payload beats of 256 bytes,
+  // shortened by PAYLOAD_SHIFT
+  localparam int LAST_BEAT = 8 >> PAYLOAD_SHIFT;
 
   // APB targets
   localparam logic [1:0] TARGET_ENTRY = 2'd0;
@@ -122,7 +128,8 @@ module cpr_core_formal
       .NUM_PORTS  (NUM_PORTS),
       .NUM_STREAMS(NUM_STREAMS),
       .WINDOW     (WINDOW),
-      .NUM_SLOTS  (NUM_SLOTS)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .PAYLOAD_SHIFT(PAYLOAD_SHIFT)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -261,7 +268,7 @@ module cpr_core_formal
   // zero, the source field zero and the group one of the four table words.
   // The checksum field is zero, because the ingress checksum sum is a cut
   // point. Each input may send one faulty packet (bad checksum, partial
-  // tkeep, or tlast away from the ninth beat). Every other packet is
+  // tkeep, or tlast away from the last payload beat). Every other packet is
   // well formed.
   logic       at_header [NUM_PORTS];
   logic [3:0] beat_count[NUM_PORTS];
@@ -581,6 +588,9 @@ module cpr_core_formal
   // ---------------------------------------------------------------------------
   // One commit and one release are outstanding per port, answered in order.
   logic          commit_fire    [NUM_PORTS];
+  logic          commit_owned   [NUM_PORTS];
+  logic          commit_slotted [NUM_PORTS];
+  logic          commit_no_slot_q[NUM_PORTS];
   slot_index_t   commit_slot_q  [NUM_PORTS];
   stream_index_t commit_stream_q[NUM_PORTS];
   logic          commit_answer  [NUM_PORTS];
@@ -603,6 +613,8 @@ module cpr_core_formal
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_flight
     assign commit_fire[port] = u_core.commit_bus[port].valid && u_core.commit_bus[port].ready;
     assign commit_answer[port] = u_core.commit_bus[port].rsp_valid;
+    assign commit_owned[port] = commit_answer[port] && !commit_no_slot_q[port];
+    assign commit_slotted[port] = commit_fire[port] && !u_core.commit_bus[port].no_slot;
     assign commit_held[port] = u_core.commit_bus[port].rsp_result == COMMIT_HELD;
     assign request_fire[port]  = u_core.release_bus[port].req_valid
         && u_core.release_bus[port].req_ready;
@@ -623,8 +635,9 @@ module cpr_core_formal
 
     always_ff @(posedge clk) begin
       if (commit_fire[port]) begin
-        commit_slot_q[port]   <= slot_index_t'(u_core.commit_bus[port].slot);
-        commit_stream_q[port] <= stream_index_t'(u_core.commit_bus[port].stream);
+        commit_slot_q[port]    <= slot_index_t'(u_core.commit_bus[port].slot);
+        commit_stream_q[port]  <= stream_index_t'(u_core.commit_bus[port].stream);
+        commit_no_slot_q[port] <= u_core.commit_bus[port].no_slot;
       end
       if (request_fire[port]) begin
         request_stream_q[port] <= stream_index_t'(u_core.release_bus[port].req_stream);
@@ -647,6 +660,9 @@ module cpr_core_formal
 
   slot_state_e   slot_state   [NUM_SLOTS];
   logic          slot_token   [NUM_SLOTS];
+  logic          slot_lap     [NUM_SLOTS];
+  logic          slot_read    [NUM_SLOTS];
+  logic          slot_regrant [NUM_SLOTS];
   logic          slot_asked   [NUM_SLOTS];
   logic          slot_unit    [NUM_SLOTS];
   stream_index_t slot_stream  [NUM_SLOTS];
@@ -709,10 +725,11 @@ module cpr_core_formal
             beat_written = 1'b1;
           end
         end
-        if (commit_fire[port] && commit_slot[port] == slot_index_t'(slot)) begin
+        // A commit without a slot names none
+        if (commit_slotted[port] && commit_slot[port] == slot_index_t'(slot)) begin
           committed = 1'b1;
         end
-        if (commit_answer[port] && commit_held[port] && commit_slot_q[port] == slot_index_t'(slot)) begin
+        if (commit_owned[port] && commit_held[port] && commit_slot_q[port] == slot_index_t'(slot)) begin
           answered = 1'b1;
         end
         if (release_real[port] && release_slot[port] == slot_index_t'(slot)) begin
@@ -726,6 +743,7 @@ module cpr_core_formal
         end
       end
       returned = return_valid && return_slot == slot_index_t'(slot);
+      slot_regrant[slot] = granted && slot_lap[slot];
       list_free  = u_core.u_buffer.u_freelist.pool[slot]
           || (u_core.u_buffer.u_freelist.candidate_valid
               && u_core.u_buffer.u_freelist.candidate == slot_index_t'(slot));
@@ -737,10 +755,21 @@ module cpr_core_formal
         slot_state[slot] <= SLOT_FREE;
         slot_token[slot] <= 1'b0;
         slot_asked[slot] <= 1'b0;
+        slot_lap[slot]   <= 1'b0;
+        slot_read[slot]  <= 1'b0;
       end else begin
         if (granted) begin
           slot_state[slot] <= SLOT_WRITTEN;
           slot_unit[slot]  <= grant_port;
+          slot_read[slot]  <= 1'b0;
+        end
+        if (read) begin
+          slot_read[slot] <= 1'b1;
+        end
+
+        // Lap: held, released, read and freed, then granted again
+        if (returned && slot_state[slot] == SLOT_READ && slot_read[slot]) begin
+          slot_lap[slot] <= 1'b1;
         end
         if (token) begin
           slot_token[slot] <= 1'b1;
@@ -809,10 +838,10 @@ module cpr_core_formal
         if (write_fire[port]) begin
           assert (slot_unit[write_slot[port]] == 1'(port));
         end
-        if (commit_fire[port]) begin
+        if (commit_slotted[port]) begin
           assert (slot_unit[commit_slot[port]] == 1'(port));
         end
-        if (commit_answer[port]) begin
+        if (commit_owned[port]) begin
           assert (slot_state[commit_slot_q[port]] == SLOT_WRITTEN);
           assert (slot_unit[commit_slot_q[port]] == 1'(port));
         end
@@ -944,7 +973,7 @@ module cpr_core_formal
         end
       end
 
-      if (tag_slot_valid && !tag_answered && commit_answer[tag_port]
+      if (tag_slot_valid && !tag_answered && commit_owned[tag_port]
           && commit_slot_q[tag_port] == slot_index_t'(tag_slot)) begin
         tag_answered <= 1'b1;
         tag_held     <= commit_held[tag_port];
@@ -1004,6 +1033,103 @@ module cpr_core_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Fill bound of the watched stream
+  // ---------------------------------------------------------------------------
+  // One position s of the watched stream, chosen at reset, is followed from
+  // t_due, the first cycle with G at or past s + L. A position made due by
+  // the re-base of the first commit is skipped, because the re-base sets
+  // G_exp as well and so decides it at once. s must not expire within
+  // T x TICK cycles of t_due, and by FILL_MARGIN cycles past that it is
+  // held, released, expired, below the force point or flushed.
+  localparam int FILL_MARGIN = 8;
+
+  seq_t          fill_seq;
+  seq_t          fill_seq_held;
+  stream_index_t fill_stream;
+  seq_t          fill_head;
+  logic          fill_passed;
+  logic          fill_held;
+  logic          fill_expired;
+  logic          fill_decided;
+  logic          fill_due;
+  logic          fill_due_seen;
+  logic          fill_skip;
+  logic          fill_g_valid_q;
+  int            fill_age;
+  int            fill_ticks;
+
+  always_ff @(posedge clk) begin
+    fill_seq_held <= fill_seq;
+  end
+
+  assign fill_seq    = start ? in_fill_seq : fill_seq_held;
+  assign fill_stream = stream_index_t'(choice.watched);
+  assign fill_ticks  = 2 * int'(choice.timeout);
+  assign fill_head   = u_core.u_stream.next_expected[fill_stream];
+  assign fill_passed = seq_before(fill_seq, fill_head);
+  assign fill_held   = !fill_passed && seq_diff(fill_seq, fill_head) < WINDOW
+      && u_core.u_stream.held[fill_stream][$clog2(WINDOW)'(fill_seq)];
+  assign fill_expired = u_core.u_stream.gexp_valid
+      && !seq_before(u_core.u_stream.gexp_minus_lag, fill_seq);
+  assign fill_decided = fill_expired
+      || seq_before(fill_seq, u_core.u_stream.u_context.force_point[fill_stream])
+      || (u_core.u_stream.flush_running
+          && stream_index_t'(u_core.u_stream.u_context.flush_stream) == fill_stream
+          && seq_before(fill_seq, u_core.u_stream.flush_point));
+  assign fill_due = u_core.route_bus.g_valid
+      && !seq_before(u_core.route_bus.g, fill_seq + seq_t'(choice.due_lag));
+
+  always_comb begin
+    assume (near_zero(in_fill_seq));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_due_seen  <= 1'b0;
+      fill_skip      <= 1'b0;
+      fill_g_valid_q <= 1'b0;
+      fill_age       <= 0;
+    end else begin
+      fill_g_valid_q <= u_core.route_bus.g_valid;
+      if (!fill_due_seen) begin
+        fill_due_seen <= fill_due;
+        fill_skip     <= fill_due && !fill_g_valid_q;
+        fill_age      <= 1;
+      end else if (fill_age < 64) begin
+        fill_age <= fill_age + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (`FILL_CHECKS && rst_n && !start) begin
+      // Never expired before T ticks
+      if (!fill_passed && !fill_held && !(fill_due_seen && fill_skip)
+          && (!fill_due_seen || fill_age < fill_ticks)) begin
+        assert (!fill_expired);
+      end
+
+      // Decided at the latest T x TICK + FILL_MARGIN cycles after t_due
+      if (fill_due_seen && !fill_skip && fill_age >= fill_ticks + FILL_MARGIN) begin
+        assert (fill_passed || fill_held || fill_decided);
+      end
+    end
+  end
+
+  // First beat of the fill of s at an output
+  logic fill_wire;
+
+  always_comb begin
+    fill_wire = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (out_header[port] && out_fields[port].fill && out_fields[port].seq == fill_seq
+          && out_fields[port].group == group_t'(choice.watched)) begin
+        fill_wire = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reach
   // ---------------------------------------------------------------------------
   logic truncated_seen;
@@ -1039,9 +1165,20 @@ module cpr_core_formal
     end
   end
 
-  logic [12:0] reach;
+  logic        slot_regrant_any;
+
+  always_comb begin
+    slot_regrant_any = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_regrant_any |= slot_regrant[slot];
+    end
+  end
+
+  logic [14:0] reach;
 
   assign reach = {
+    fill_wire && fill_due_seen && !fill_skip,
+    slot_regrant_any,
     tag_staged,
     tag_release,
     watch_release && release_next != '0,
@@ -1058,12 +1195,13 @@ module cpr_core_formal
   };
 
   // A reach run turns covers into an assertion, so that the bounded engine
-  // finds the first cycle. REACH names one cover, and REACH_ALL asks for one
-  // trace that reaches every cover except the tagged packet at the output,
-  // a second header at the output and two headers at each output.
-  localparam logic [12:0] REACH_ALL_MASK = 13'b1_1110_1111_0101;
+  // finds the first cycle. REACH names one cover. REACH_ALL asks for one
+  // trace that reaches the drops, the flush, the truncation and the tagged
+  // packet up to its header in the output FIFO. The headers of the watched
+  // stream at the output and the fill of s have runs of their own.
+  localparam logic [14:0] REACH_ALL_MASK = 15'b001_1000_1111_0000;
 
-  logic [12:0] reach_seen;
+  logic [14:0] reach_seen;
 
   always_ff @(posedge clk) begin
     if (start || !rst_n) begin
@@ -1080,7 +1218,7 @@ module cpr_core_formal
 `elsif REACH
       assert (!reach[`REACH]);
 `else
-      for (int index = 0; index < 13; index++) begin
+      for (int index = 0; index < 15; index++) begin
         cover (reach[index]);
       end
 `endif

@@ -4,22 +4,37 @@
 
 [tasks]
 epoch
+move
 fill
 reach_epoch
+reach_move
+reach_move_header
 cover_fill
 
 [options]
 mode bmc
 epoch: depth 21
+move: depth 22
+reach_epoch: expect fail
+reach_epoch: aigsmt none
+reach_move: depth 20
+reach_move: expect fail
+reach_move: aigsmt none
+reach_move_header: depth 22
+reach_move_header: expect fail
+reach_move_header: aigsmt none
 fill: depth 20
 reach_epoch: depth 21
 cover_fill: mode cover
 cover_fill: depth 20
 multiclock off
-timeout 500
+timeout 1400
 
 [engines]
 epoch: abc bmc3
+move: abc bmc3
+reach_move: abc bmc3
+reach_move_header: abc bmc3
 fill: abc bmc3
 reach_epoch: abc bmc3
 cover_fill: smtbmc bitwuzla
@@ -27,7 +42,10 @@ cover_fill: smtbmc bitwuzla
 [script]
 epoch: read_slang -D EPOCH --blackboxed-module cpr_ram_sp --top cpr_core_epoch_formal -f files.f
 fill: read_slang -D FILL --blackboxed-module cpr_ram_sp --top cpr_core_epoch_formal -f files.f
+move: read_slang -D EPOCH -D MOVE --blackboxed-module cpr_ram_sp --top cpr_core_epoch_formal -f files.f
 reach_epoch: read_slang -D EPOCH -D WITNESS --blackboxed-module cpr_ram_sp --top cpr_core_epoch_formal -f files.f
+reach_move: read_slang -D EPOCH -D MOVE -D WITNESS --blackboxed-module cpr_ram_sp --top cpr_core_epoch_formal -f files.f
+reach_move_header: read_slang -D EPOCH -D MOVE -D MOVE_HEADER -D WITNESS --blackboxed-module cpr_ram_sp --top cpr_core_epoch_formal -f files.f
 cover_fill: read_slang -D FILL -D REACH --blackboxed-module cpr_ram_sp --top cpr_core_epoch_formal -f files.f
 hierarchy -top cpr_core_epoch_formal
 cutpoint -blackbox
@@ -44,6 +62,9 @@ cutpoint w:dut.read_bus*.flags w:dut.read_bus*.free_ready
 cutpoint w:dut.g_port*.u_egress.head_data w:dut.g_port*.u_egress.u_fifo.head_data
 fill: cutpoint w:dut.release_bus*.req_valid w:dut.release_bus*.req_stream
 cover_fill: cutpoint w:dut.release_bus*.req_valid w:dut.release_bus*.req_stream
+move: cutpoint w:dut.u_remap.active_record_q w:dut.u_remap.shadow_record_q w:dut.u_remap.u_station.g_valid
+reach_move: cutpoint w:dut.u_remap.active_record_q w:dut.u_remap.shadow_record_q w:dut.u_remap.u_station.g_valid
+reach_move_header: cutpoint w:dut.u_remap.active_record_q w:dut.u_remap.shadow_record_q w:dut.u_remap.u_station.g_valid
 cutpoint w:dut.u_remap.copy_pick_valid w:dut.u_remap.copy_pick_index w:dut.u_remap.any_dirty
 prep -top cpr_core_epoch_formal
 

@@ -8,7 +8,8 @@ module cpr_core_epoch_formal
   parameter int NUM_PORTS   = 2,
   parameter int NUM_STREAMS = 4,
   parameter int WINDOW      = 4,
-  parameter int NUM_SLOTS   = 8
+  parameter int NUM_SLOTS   = 8,
+  parameter int PAYLOAD_SHIFT = 2
 ) (
   input logic clk,
   input logic rst_n,
@@ -23,7 +24,11 @@ module cpr_core_epoch_formal
 
   // Watched stream and sequence, constant over the run
   input stream_t watch_stream,
-  input seq_t    watch_seq
+  input seq_t    watch_seq,
+
+  // Route records of both copies at reset, used by the move task
+  input route_t start_record[NUM_STREAMS],
+  input route_t start_shadow[NUM_STREAMS]
 );
 
   localparam int STREAM_INDEX_BITS = $clog2(NUM_STREAMS);
@@ -73,7 +78,8 @@ module cpr_core_epoch_formal
     .NUM_PORTS  (NUM_PORTS),
     .NUM_STREAMS(NUM_STREAMS),
     .WINDOW     (WINDOW),
-    .NUM_SLOTS  (NUM_SLOTS)
+    .NUM_SLOTS    (NUM_SLOTS),
+    .PAYLOAD_SHIFT(PAYLOAD_SHIFT)
   ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -526,8 +532,13 @@ module cpr_core_epoch_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+`ifdef MOVE
+        ref_active[stream] <= start_record[stream];
+        ref_shadow[stream] <= start_shadow[stream];
+`else
         ref_active[stream] <= '0;
         ref_shadow[stream] <= '0;
+`endif
       end
       ref_armed    <= 1'b0;
       ref_boundary <= '0;
@@ -562,6 +573,38 @@ module cpr_core_epoch_formal
     end
   end
 
+`ifdef MOVE
+  // ---------------------------------------------------------------------------
+  // Route records cut
+  // ---------------------------------------------------------------------------
+  // The move task starts with the watched stream attached on a free output
+  // in the active copy, and attached on a free output or detached in the
+  // shadow copy, as after a shadow write. Its commit can therefore move or
+  // detach the stream, and its one table write can change the shadow again.
+  // The proof script cuts both record copies of the remap, and they follow
+  // the reference from that start. It also cuts the valid flag of G and sets
+  // it from the first cycle after reset, because an attached stream implies
+  // a valid G. The start is the state after a re-base at boundary 0, a
+  // lookup of sequence 0 and a shadow write, except that G_exp is first
+  // loaded T ticks later instead of at the re-base.
+  always_comb begin
+    assume (dut.u_remap.u_station.g_valid == started);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      assume (32'(start_record[stream].port) < NUM_PORTS);
+      assume (start_record[stream].attached
+              == (stream_index_t'(stream) == stream_index_t'(watch_stream)));
+      assume (32'(start_shadow[stream].port) < NUM_PORTS);
+      if (stream_index_t'(stream) != stream_index_t'(watch_stream)) begin
+        assume (!start_shadow[stream].attached);
+      end
+      if (started) begin
+        assume (dut.u_remap.active_record_q[stream] == ref_active[stream]);
+        assume (dut.u_remap.shadow_record_q[stream] == ref_shadow[stream]);
+      end
+    end
+  end
+
+`endif
   // Route and epoch of the watched stream for the watched sequence
   logic   watch_shadow;
   route_t watch_route;
@@ -656,6 +699,7 @@ module cpr_core_epoch_formal
   end
 
 `ifdef EPOCH
+`ifndef WITNESS
   // ---------------------------------------------------------------------------
   // Epoch atomicity
   // ---------------------------------------------------------------------------
@@ -688,6 +732,7 @@ module cpr_core_epoch_formal
       end
     end
   end
+`endif
 `endif
 
 `ifdef FILL
@@ -750,15 +795,61 @@ module cpr_core_epoch_formal
   end
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Route change of the watched stream
+  // ---------------------------------------------------------------------------
+  // A commit moves the watched stream when it is attached in both copies at
+  // the arm with different outputs, and detaches it when only the active
+  // copy attaches it.
+  logic   move_armed;
+  logic   detach_armed;
+  epoch_t change_epoch;
+  logic   changed_answer;
+  logic   changed_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_armed   <= 1'b0;
+      detach_armed <= 1'b0;
+    end else if (arm) begin
+      move_armed <= ref_active[stream_index_t'(watch_stream)].attached
+                 && ref_shadow[stream_index_t'(watch_stream)].attached
+                 && ref_active[stream_index_t'(watch_stream)].port
+                    != ref_shadow[stream_index_t'(watch_stream)].port;
+      detach_armed <= ref_active[stream_index_t'(watch_stream)].attached
+                   && !ref_shadow[stream_index_t'(watch_stream)].attached;
+      change_epoch <= ref_epoch + 1'b1;
+    end
+  end
+
+  always_comb begin
+    changed_answer = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (watch_answer[port] && move_armed && asked_epoch[port] == change_epoch) begin
+        changed_answer = 1'b1;
+      end
+    end
+  end
+
+  assign changed_write = watch_write && move_armed && tracked_epoch == change_epoch;
+
 `ifdef WITNESS
   // ---------------------------------------------------------------------------
   // Reach of the header check
   // ---------------------------------------------------------------------------
-  // This assertion is meant to fail: its counterexample shows the cycle in
-  // which the epoch task first checks the header of a held packet.
+  // These assertions are meant to fail: the counterexample shows the cycle in
+  // which the epoch task first checks the header of a held packet, or the
+  // move task a release answer by the new route of a moved stream (or, with
+  // MOVE_HEADER, the header written for it).
   always_comb begin
     if (checks_on) begin
+`ifdef MOVE_HEADER
+      assert (!changed_write);
+`elsif MOVE
+      assert (!changed_answer);
+`else
       assert (!(watch_write && !tracked_fill));
+`endif
     end
   end
 `endif

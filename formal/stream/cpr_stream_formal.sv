@@ -27,11 +27,12 @@ module cpr_stream_formal
   input logic    retire_request,
 
   // Lookups and commits of the inputs
-  input logic    lookup_valid [NUM_PORTS],
-  input stream_t lookup_stream[NUM_PORTS],
-  input seq_t    lookup_seq   [NUM_PORTS],
-  input slot_t   lookup_slot  [NUM_PORTS],
-  input logic    commit_start [NUM_PORTS],
+  input logic    lookup_valid  [NUM_PORTS],
+  input stream_t lookup_stream [NUM_PORTS],
+  input seq_t    lookup_seq    [NUM_PORTS],
+  input slot_t   lookup_slot   [NUM_PORTS],
+  input logic    lookup_no_slot[NUM_PORTS],
+  input logic    commit_start  [NUM_PORTS],
 
   // Picks of the outputs
   input logic    pick       [NUM_PORTS],
@@ -159,6 +160,7 @@ module cpr_stream_formal
   epoch_t        packet_epoch [NUM_PORTS];
   logic          packet_late  [NUM_PORTS];
   logic          packet_dup   [NUM_PORTS];
+  logic          packet_no_slot[NUM_PORTS];
 
   // An arm that attaches a stream waits for the packets of that stream still
   // in the inputs, which were routed by an earlier attachment.
@@ -361,6 +363,7 @@ module cpr_stream_formal
     assign commit_bus[port].seq    = packet_seq[port];
     assign commit_bus[port].slot   = slot_t'(packet_slot[port]);
     assign commit_bus[port].epoch  = packet_epoch[port];
+    assign commit_bus[port].no_slot = packet_no_slot[port];
     assign commit_taken[port]      = commit_bus[port].valid && commit_bus[port].ready;
     assign commit_answer[port]     = commit_bus[port].rsp_valid;
     assign commit_result[port]     = commit_bus[port].rsp_result;
@@ -457,6 +460,7 @@ module cpr_stream_formal
         packet_epoch[port]  <= epoch + epoch_t'(uses_shadow(lookup_seq[port]));
         packet_late[port]   <= early_bus.late;
         packet_dup[port]    <= early_bus.duplicate;
+        packet_no_slot[port] <= lookup_no_slot[port];
       end
     end
   end
@@ -570,6 +574,7 @@ module cpr_stream_formal
   stream_index_t event_index;
   seq_t          event_seq;
   slot_index_t   event_slot;
+  logic          event_no_slot;
   int            taken_count;
 
   always_comb begin
@@ -601,6 +606,7 @@ module cpr_stream_formal
       event_stream  <= '0;
       event_seq     <= '0;
       event_slot    <= '0;
+      event_no_slot <= 1'b0;
     end else begin
       event_commit  <= taken_any && !taken_release;
       event_release <= taken_release;
@@ -608,6 +614,7 @@ module cpr_stream_formal
       event_port    <= taken_port;
       event_seq     <= packet_seq[taken_port];
       event_slot    <= packet_slot[taken_port];
+      event_no_slot <= taken_any && !taken_release && packet_no_slot[taken_port];
       if (flush_taken) begin
         event_stream <= flush_taken_stream;
       end else if (taken_release) begin
@@ -636,6 +643,13 @@ module cpr_stream_formal
   assign event_ready   = head_ready(event_index, event_port);
   assign release_head  = ref_expected[event_index];
   assign release_held  = held_at(event_index, release_head);
+
+  // A packet dropped for want of a slot commits without one. It holds
+  // nothing, so a free position is answered as late.
+  commit_result_e event_answer;
+
+  assign event_answer = (event_no_slot && event_verdict == COMMIT_HELD) ? COMMIT_LATE
+                                                                        : event_verdict;
 
   // Flush point: one past the highest held position, at least B when detaching
   always_comb begin
@@ -688,7 +702,7 @@ module cpr_stream_formal
     end else begin
       expect_commit        <= event_commit;
       expect_commit_port   <= event_port;
-      expect_commit_result <= event_verdict;
+      expect_commit_result <= event_answer;
       expect_ack           <= event_flush;
       expect_error         <= event_flush && flush_refused;
       expect_release[0]    <= event_release;
@@ -708,7 +722,7 @@ module cpr_stream_formal
       expect_route[1]      <= expect_route[0];
       expect_epoch[1]      <= expect_epoch[0];
 
-      if (event_commit && event_verdict == COMMIT_HELD) begin
+      if (event_commit && event_verdict == COMMIT_HELD && !event_no_slot) begin
         ref_held[event_index][window_index_t'(event_seq)] <= 1'b1;
         ref_slot[event_index][window_index_t'(event_seq)] <= event_slot;
       end
@@ -897,6 +911,7 @@ module cpr_stream_formal
         assert (dut.event_epoch == packet_epoch[event_port]);
         assert (dut.event_seq == event_seq);
         assert (dut.event_slot == slot_t'(event_slot));
+        assert (dut.event_no_slot == event_no_slot);
         assert (32'(event_stream) < NUM_STREAMS);
       end
       assert (dut.flush_pending == flush_taken);
@@ -1069,8 +1084,10 @@ module cpr_stream_formal
         end
       end
       assert (dut.u_context.flush_running == ref_flush_running);
-      assert (dut.u_context.flush_stream == ref_flush_stream);
-      assert (dut.u_context.flush_point == ref_flush_point);
+      if (ref_flush_running) begin
+        assert (dut.u_context.flush_stream == ref_flush_stream);
+        assert (dut.u_context.flush_point == ref_flush_point);
+      end
 
       // Commit answers in flight
       assert (dut.commit_done == expect_commit);
@@ -1162,6 +1179,25 @@ module cpr_stream_formal
           assert (32'(request_stream[port]) < NUM_STREAMS);
           assert (head_ready(stream_index_t'(request_stream[port]), port_index_t'(port)));
         end
+      end
+
+      // Strengthening: window, flush point and route of every held position
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (ref_held[stream] != '0) begin
+          assert (live(stream_index_t'(stream)));
+        end
+        for (int position = 0; position < WINDOW; position++) begin
+          if (ref_held[stream][position]) begin
+            assert (route_for(stream_index_t'(stream),
+                              held_seq(stream_index_t'(stream), window_index_t'(position))).attached);
+          end
+        end
+      end
+      if (ref_flush_running) begin
+        assert (seq_diff(ref_flush_point, ref_expected[stream_index_t'(ref_flush_stream)]) <= WINDOW
+                || (armed && ref_flush_point == boundary
+                    && active_route[stream_index_t'(ref_flush_stream)].attached
+                    && !shadow_route[stream_index_t'(ref_flush_stream)].attached));
       end
 
       // A stream has at most one release between pick and answer, and is not
