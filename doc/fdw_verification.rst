@@ -101,11 +101,22 @@ payload CRC. For every other packet it gives the drop reason.
 2.3 Order of events
 -------------------
 
-Events are processed in cycle order. On one edge a lookup comes before an
-APB transfer completing on that edge, so a header taken at cycle t is looked
-up before a command completing at u when t + 2 <= u (section 7.3). A write
-of LAG, JUMP or IDLE applies from the next lookup. A commit retires at the
-lookup that meets the LAG rule, and the retirement cycle is then exact.
+Events are processed in cycle order. On one edge a lookup comes first, then
+an APB transfer completing on that edge, then a header taken on that edge.
+A header taken at cycle t is therefore looked up before a command completing
+at u when t + 2 <= u (section 7.3), a write of LAG, JUMP or IDLE applies to
+lookups at later edges, and a locked register write on the edge of a header
+applies to that header. A commit retires at the lookup that meets the LAG
+rule, and the retirement cycle is then exact.
+
+The rules that refuse a command, a table write or a locked register write are
+judged on the state before the edge, as section 7.5 requires. The model keeps
+H as it stood before a lookup on the same edge, treats a commit retired by a
+lookup on that edge as still armed, and takes a packet as held from the edge
+after its header until its last beat leaves. A re-base accepted while a
+commit is armed keeps the commit's epoch, image and written-entry counts, and
+sets B = N, H = N - 1 and forgets R. Packets looked up before it keep the copy
+they were given.
 
 2.4 Windows and open entries
 ----------------------------
@@ -120,14 +131,16 @@ Time                                Window
 ==================================  ============================================================
 end of the table clear              1,024 to 1,040 cycles after reset, closed by the first
                                     COMMAND or table operation that completes
-idle retirement                     from the last lookup plus IDLE (not before the arm or the
+idle retirement                     only while d(B, H) <= 1, from the last lookup that was
+                                    not a sequence error plus IDLE (not before the arm or the
                                     IDLE write) to the drain bound of the last packet of epoch
-                                    E plus IDLE plus 4. The count runs from the last lookup
-                                    before the arm as well, so an arm after a quiet spell
-                                    retires at once
+                                    E plus IDLE plus 4. The count runs from that lookup before
+                                    the arm as well and stays at IDLE once there, so an arm
+                                    after a quiet spell retires at once
 swap                                from the retirement to the drain bound of the last packet
                                     of epoch E
-end of the copy-back                swap plus 16 + 2 Dm + (P + 1) Da, plus 2
+end of the copy-back                swap plus 16 + 2 Dm + (P + 1) Da, plus 2, plus one cycle
+                                    for each dropped header-only packet looked up meanwhile
 last beat of a packet (drain bound) see below
 counter and cause events            their cycle plus 3 (registered updates)
 register reads                      a change is surely visible two cycles after its edge
@@ -149,7 +162,8 @@ entries arise in these cases:
 
 - An APB command, table write or shadow read while the commit may or may not
   be done. The model checks that the logged pslverr is one of the two
-  allowed answers and follows that branch.
+  allowed answers and follows that branch. A re-base inside the idle
+  retirement window is open in the same way.
 - A locked register write while a packet may or may not be held.
 - A register read whose value may change within its window, such as STATUS
   during an idle retirement or a counter read while packets are still
@@ -162,7 +176,8 @@ entries arise in these cases:
 The generator spaces commands past the end of every window, so that the
 directed tests have no open entry except where a test aims at one
 (fdw_stall_retire reads STATUS while a stalled packet holds the idle count,
-and fdw_reset_traffic resets with packets in flight).
+fdw_reset_traffic resets with packets in flight, and fdw_apb_rules sends
+commands across the end of a copy-back).
 
 2.5 Compare
 -----------
@@ -175,9 +190,11 @@ the payload bytes, which are then compared as well, and a mismatch is shown
 lane by lane. An open packet
 may be missing. An output that matches no expected packet, or one out of
 order, is a failure. APB answers are checked field by field against the
-allowed sets. The irq level is checked at every logged change, every APB
+allowed sets, and an access to an unlisted address must read 0 without
+pslverr. The irq level is checked at every logged change, every APB
 completion and the end line, against the causes and enables that are surely
-or possibly set at that cycle.
+or possibly set at that cycle. Inside every reset, from its first edge, irq
+must be low (section 10).
 
 3 Accuracy Measurement
 ======================
@@ -253,7 +270,10 @@ fdw_seq_error         J and K limits on both sides of their edges, H unchanged b
 fdw_unmapped          lookups during the table clear, an invalid entry, an entry never written,
                       A0 + A > 256 and A0 + A = 256
 fdw_stale             stale packets after a retirement by LAG, stale ahead of unmapped, the back
-                      limit on H, a LAG write while a commit is armed
+                      limit on H, a LAG write while a commit is armed, (D7) a commit five slices
+                      ahead of H that the idle rule holds until a header brings H within one,
+                      (D12) unmapped headers exactly IDLE apart that hold off the idle
+                      retirement until they stop
 fdw_range             delays driven past both ends of the range saturate and count once per
                       packet, the edge case in range, a masked antenna out of range, packets
                       made stale by an idle retirement at the arm
@@ -264,7 +284,11 @@ fdw_commit_offsets    (D1) commits swept over 17 cycle offsets around the lookup
                       the boundary, twice each, at full load, late commits included
 fdw_rebase            (D3) time base restart to 0 from 0x70000000: sequence errors, a late commit
                       that only the idle rule retires, refused writes meanwhile, re-base
-                      recovery, and a backward step by more than K recovered the same way
+                      recovery, and a backward step by more than K recovered the same way.
+                      (D6) a re-base to 0 armed behind sequence errors with the idle rule off,
+                      replaced by a re-base while armed, and with the idle rule on retired
+                      although sequence errors follow its last lookup. (D13) a re-base three
+                      slices behind H, with a late packet after it and a stale one
 fdw_corrupt_seq       (D3) corrupted sequences far ahead and behind, then a run of 300 packets
                       across 2^31 past the boundary and the 2^32 wrap, with no stale packet
 fdw_stall_retire      (D2) one antenna per beat, output stalled mid-packet while the next header
@@ -275,11 +299,18 @@ fdw_accuracy_sweep    (D4) random models over the whole field ranges, random CHA
                       range errors, 16 map entries and 128 antennas
 fdw_reset_traffic     reset with packets in the engine and an output packet cut, APB accesses in
                       the first cycle after reset, a table operation waiting for the clear,
-                      packets unmapped during and after the clear
+                      packets unmapped during and after the clear, (D15) a second reset with
+                      irq high, both streams busy at full pace and APB accesses issued while
+                      rst_n is low
 fdw_apb_rules         every pslverr rule of sections 9.4 and 7.5, strobes, range checks of RUN
                       and LAYOUT, read-only registers, locks by a commit and by a held packet,
                       W1C with partial strobes, counter clear, active reads of a 40-entry
-                      copy-back
+                      copy-back, (D14) unlisted addresses, JUMP and LAG ranges, counter clears
+                      with partial strobes, COMMAND without bit 0, (D7) commits more than J
+                      ahead refused and one exactly J ahead replaced by a re-base, (D12) 40
+                      commands every other cycle across the end of a copy-back, locked writes on
+                      the edge of a header and on the edge after it, a JUMP write on the edge of
+                      a lookup
 fdw_commits           1,000 commits under fdw_load traffic, one source three slices behind so
                       that each commit leaves stale packets, both copies of each changed entry
                       read back after its commit
@@ -338,9 +369,30 @@ range error on both ends                     fdw_range
 every pslverr rule                           fdw_apb_rules
 ===========================================  ===================================
 
-Only the commit offsets are measured as a cover figure. The other points are
-reached by construction of the stimulus, and the compare log gives the count
-of each packet fate, but the compare does not check that a point was reached.
+The points below are counted by the compare from the model's view of the
+run, and a test fails when one of its points is not reached.
+
+=====================================================  ===================
+Cover point                                            Test
+=====================================================  ===================
+re-base of an armed commit behind sequence errors      fdw_rebase
+idle retirement behind sequence errors                 fdw_rebase
+re-base behind H                                       fdw_rebase
+idle retirement barred by d(B, H) > 1                  fdw_stale
+lookup on the edge the idle count reaches IDLE         fdw_stale
+commit refused more than J ahead                       fdw_apb_rules
+re-base of an armed commit                             fdw_apb_rules
+JUMP out of range                                      fdw_apb_rules
+LAG out of range                                       fdw_apb_rules
+unlisted address                                       fdw_apb_rules
+counter clear without all strobes                      fdw_apb_rules
+COMMAND with bit 0 clear                               fdw_apb_rules
+reset begun with irq high                              fdw_reset_traffic
+=====================================================  ===================
+
+The points of the first table other than the commit offsets are reached by
+construction of the stimulus. The compare log gives the count of each packet
+fate, but the compare does not check that those points were reached.
 
 7 Limits
 ========
@@ -358,8 +410,23 @@ The following is not checked:
   the model allows either value for a cause or counter whose event window
   meets the write.
 - Counter saturation at 2^32 - 1.
-- Accesses to unlisted addresses, which the specification does not define.
-  They are open between a read of 0 and pslverr.
+- The copy-back bound while a header-only packet is accepted, which the
+  specification does not give. The model applies the bound of section 7.4
+  as if every packet had a payload beat.
+- A command or table write on the edge at which busy clears. That edge lies
+  inside the copy-back window and cannot be placed from the stimulus, so
+  fdw_apb_rules sends commands every other cycle across the window and the
+  model accepts either answer inside it.
+- A re-base on the edge of a lookup that retires the commit. The model
+  follows the rule on the state before the edge (the re-base is accepted and
+  the retirement taken back), but no test places one there.
+- Whether the idle count holds at IDLE once it gets there. The model assumes
+  it does, so a commit armed after a quiet spell with d(B, H) <= 1 retires at
+  once, which every test's first commit relies on.
+- s_axis_tready, m_axis_tvalid and pready in the first cycle of a reset. The
+  log records only completed transfers, and the testbench checks these
+  levels from the second edge of a reset. irq is checked from the first edge
+  by the compare.
 - Cycle-level tvalid and tready protocol, which the testbench checks and
   reports as violation lines.
 - The input tready rules of section 3.2 (low for at most P + 2 cycles after a

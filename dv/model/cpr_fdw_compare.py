@@ -208,6 +208,16 @@ def compare_irq(engine, log, results):
     def in_reset(cycle):
         return any(start - 1 <= cycle <= end + 1 for start, end in log.resets)
 
+    # irq is gated by rst_n, so it reads low from the first edge of a reset
+    for start, end in log.resets:
+        high = [at for at, level in log.irq if start <= at < end and level]
+        if irq_level(log.irq, start) or high:
+            first = start if irq_level(log.irq, start) else high[0]
+            results.fail(f"irq high at cycle {first}, inside the reset from {start} to {end}",
+                         "irq in reset")
+        else:
+            results.passed += 1
+
     points = sorted({at for at, _ in log.irq} | {e.record.cycle for e in engine.apb}
                     | ({log.end} if log.end is not None else set()))
     for cycle in points:
@@ -350,6 +360,34 @@ def cover_commit_offsets(engine, matched, results):
         results.check(covered[offset] > 0, f"commit offsets: no commit at offset {offset:+d}")
 
 
+# Points the stimulus of a test must reach, as the model saw them
+COVER = {
+    "fdw_rebase": ["re-base of an armed commit behind sequence errors",
+                   "idle retirement behind sequence errors", "re-base behind H"],
+    "fdw_stale": ["idle retirement barred by d(B, H) > 1",
+                  "lookup on the edge the idle count reaches IDLE"],
+    "fdw_apb_rules": ["commit refused more than J ahead", "re-base of an armed commit",
+                      "JUMP out of range", "LAG out of range", "unlisted address",
+                      "counter clear without all strobes", "COMMAND with bit 0 clear"],
+}
+
+
+def cover_points(name, engine, log, results):
+    notes = defaultdict(int)
+    for expect in engine.apb:
+        if expect.note:
+            notes[expect.note] += 1
+    for point in COVER.get(name, []):
+        count = engine.cover.get(point, 0) + sum(n for note, n in notes.items()
+                                                 if note.startswith(point))
+        results.figure(f"cover: {point}: {count}")
+        results.check(count > 0, f"cover: {point} not reached")
+    if name == "fdw_reset_traffic":
+        count = sum(1 for start, _ in log.resets if irq_level(log.irq, start - 1))
+        results.figure(f"cover: reset begun with irq high: {count}")
+        results.check(count > 0, "cover: no reset begun with irq high")
+
+
 TARGETS = {
     "fdw_throughput": [target_throughput],
     "fdw_latency": [target_latency],
@@ -402,6 +440,7 @@ def main():
     compare_irq(engine, log, results)
     for target in TARGETS.get(arguments.name, []):
         target(engine, matched, results)
+    cover_points(arguments.name, engine, log, results)
     fates = defaultdict(int)
     for expected in engine.expected:
         fates[expected.fate] += 1

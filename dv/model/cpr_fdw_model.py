@@ -4,6 +4,7 @@
 
 import sys
 import zlib
+from collections import defaultdict
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -55,6 +56,7 @@ WRITE_MASKS = {"RUN": 0xFF03, "LAYOUT": 0x0707, "SHIFT": 0x1F, "CHANNEL_STEP": M
                "LAG": 0xFFFF, "JUMP": 0xFFFFFF, "IDLE": 0xFFFFFF, "COMMIT_SEQ": MASK32,
                "IRQ_ENABLE": 0x1FF, "TABLE_INDEX": 0x103FF}
 LOCKED = ("RUN", "LAYOUT", "SHIFT", "CHANNEL_STEP")
+LAG_MAX = 0x7FFF
 READ_ONLY = ("ID", "STATUS", "HIGHEST", "BOUNDARY")
 
 # Causes and counters
@@ -263,6 +265,7 @@ class Commit:
     retire: tuple = None
     swap: tuple = None
     done: tuple = None
+    marks: list = field(default_factory=list)     # timeline entries made by the retirement
 
 
 class ModelError(Exception):
@@ -286,6 +289,7 @@ class Engine:
         self.causes = [EventCounter() for _ in range(9)]
         self.signals = {}
         self.commit_log = []
+        self.cover = defaultdict(int)
         self.weight_cache = {}
         self.delay_cache = {}
         self.images = {}
@@ -311,6 +315,10 @@ class Engine:
         self.commit = None
         self.last_lookup = cycle
         self.idle_written = cycle
+        self.idle_open = None
+        self.errors_since_restart = 0
+        self.edge_of_highest = None
+        self.highest_before = None
         self.shadow_map = [MAP_EMPTY] * 1024
         self.shadow_model = [MODEL_EMPTY] * 256
         self.dirty_map = set()
@@ -364,15 +372,21 @@ class Engine:
     # Commit state
     # -------------------------------------------------------------------------
     def in_progress(self, cycle):
-        """True, False or None (not certain) for a commit at an edge."""
+        """True, False or None (not certain) for busy before an edge. Busy
+        is taken before the edge, so a request on the edge at which it clears
+        still sees it set."""
         commit = self.commit
         if commit is None:
             return False
         if commit.done is None:
+            # Inside the idle window the commit may have retired at its start
+            # and be done one edge later
+            if self.idle_open is not None and cycle >= self.idle_open[0] + 2:
+                return None
             return True
-        if cycle <= commit.done[0] - 1:
+        if cycle <= commit.done[0]:
             return True
-        if cycle >= commit.done[1] + 2:
+        if cycle >= commit.done[1] + 1:
             return False
         return None
 
@@ -384,10 +398,43 @@ class Engine:
         commit.swap = (lo, swap_hi)
         copy = 16 + 2 * commit.changed_map + (commit.beats + 1) * commit.changed_model
         commit.done = (lo + 1, swap_hi + copy + 2 if swap_hi < INF else INF)
-        self.signal("armed", lo, hi, 0)
-        self.signal("epoch", lo, commit.swap[1], commit.epoch & EPOCH_MASK)
-        self.signal("busy", commit.done[0], commit.done[1], 0)
+        commit.marks = []
+        for name, start, end, value in (("armed", lo, hi, 0),
+                                        ("epoch", lo, swap_hi, commit.epoch & EPOCH_MASK),
+                                        ("busy", commit.done[0], commit.done[1], 0)):
+            self.signal(name, start, end, value)
+            commit.marks.append((self.signals[name].changes, self.signals[name].changes[-1]))
         self.causes[CAUSE_DONE].add(commit.done[0], commit.done[1])
+        events = self.causes[CAUSE_DONE].events
+        commit.marks.append((events, events[-1]))
+
+    def unretire(self):
+        """Take back a retirement made by a lookup on the edge of a re-base,
+        which is judged on the state before the edge."""
+        commit = self.commit
+        for entries, entry in commit.marks:
+            entries.remove(entry)
+        commit.marks = []
+        commit.retire = commit.swap = commit.done = None
+
+    def extend_copy(self, cycles):
+        """A dropped header-only packet takes the map from the copy-back."""
+        commit = self.commit
+        lo, hi = commit.done
+        commit.done = (lo, hi + cycles)
+        moved = (self.signals["busy"].changes, self.causes[CAUSE_DONE].events)
+        for position, (entries, entry) in enumerate(commit.marks):
+            if any(entries is other for other in moved):
+                replacement = (entry[0], entry[1] + cycles, entry[2])
+                entries[entries.index(entry)] = replacement
+                commit.marks[position] = (entries, replacement)
+
+    def close_commit(self, cycle):
+        """A request was accepted, so the commit is done before this edge."""
+        if self.commit.retire is None:
+            lo, hi = self.idle_open
+            self.retire(lo, min(hi, cycle - 2))
+        self.finish_commit()
 
     def finish_commit(self):
         self.epoch = self.commit.epoch
@@ -401,10 +448,15 @@ class Engine:
         if commit is None:
             return None
         uncertain = None
-        if commit.retire is None and self.registers["IDLE"]:
+        self.idle_open = None
+        near = self.highest is not None and serial(commit.boundary, self.highest) <= 1
+        if commit.retire is None and self.registers["IDLE"] and near:
             idle = self.registers["IDLE"]
-            # The idle count runs from the last lookup, before the arm as well,
-            # so an arm after a quiet spell retires at once
+            # The count runs from the last lookup that was not a sequence
+            # error, before the arm as well, and stays at IDLE once there, so
+            # an arm after a quiet spell retires at once. B and H change only
+            # at the arm and at lookups that restart the count, so d(B, H)
+            # holds over the whole window.
             busy_until = max(self.inflight.get(self.epoch, -INF), self.last_lookup)
             lo = max(self.last_lookup + idle, commit.arm + 1, self.idle_written + 1)
             hi = INF
@@ -412,9 +464,15 @@ class Engine:
                 hi = max(busy_until + idle, commit.arm, self.idle_written) + IDLE_SLACK
             if hi < cycle:
                 self.retire(lo, hi)
+                if self.errors_since_restart:
+                    self.cover["idle retirement behind sequence errors"] += 1
             elif lo < cycle:
                 uncertain = "idle retirement window (section 7.4)"
-        if commit.done is not None and cycle >= commit.done[1] + 2:
+                self.idle_open = (lo, hi)
+        elif (commit.retire is None and self.registers["IDLE"] and not near
+              and cycle > max(self.last_lookup, commit.arm) + self.registers["IDLE"]):
+            self.cover["idle retirement barred by d(B, H) > 1"] += 1
+        if commit.done is not None and cycle >= commit.done[1] + 1:
             self.finish_commit()
         return uncertain
 
@@ -452,13 +510,25 @@ class Engine:
         seq = int.from_bytes(view.header[4:8], "big")
         index = ((view.header[1] & 0xF) << 6) | (view.header[2] & 0x3F)
         jump = self.registers["JUMP"]
-        self.last_lookup = cycle
+        if self.edge_of_highest != cycle:
+            self.edge_of_highest = cycle
+            self.highest_before = self.highest
         if self.highest is not None and (serial(seq, self.highest) > jump or
                                          serial(seq, self.highest) < -BACK_LIMIT):
             expected.fate = "sequence"
             self.counters[C_SEQUENCE].add(cycle, cycle)
             self.causes[CAUSE_SEQUENCE].add(cycle, cycle)
+            self.header_only(expected, cycle)
+            self.errors_since_restart += 1
             return
+        commit = self.commit
+        reaches = self.last_lookup + self.registers["IDLE"]
+        if (commit is not None and commit.retire is None and self.registers["IDLE"]
+                and serial(commit.boundary, self.highest) <= 1
+                and cycle == reaches and reaches > commit.arm):
+            self.cover["lookup on the edge the idle count reaches IDLE"] += 1
+        self.last_lookup = cycle
+        self.errors_since_restart = 0
         stale = self.retired is not None and serial(seq, self.retired) < 0
         epoch = self.choose_copy(seq)
         entries, models = self.images[epoch]
@@ -484,9 +554,11 @@ class Engine:
         if expected.fate == "stale":
             self.counters[C_STALE].add(cycle, cycle)
             self.causes[CAUSE_STALE].add(cycle, cycle)
+            self.header_only(expected, cycle)
         elif expected.fate == "unmapped":
             self.counters[C_UNMAPPED].add(cycle, cycle)
             self.causes[CAUSE_UNMAPPED].add(cycle, cycle)
+            self.header_only(expected, cycle)
         else:
             self.weigh(expected, seq, epoch, a0, f0, models)
             self.inflight[epoch] = max(self.inflight.get(epoch, -INF), expected.finish)
@@ -494,6 +566,12 @@ class Engine:
         if (commit is not None and commit.retire is None
                 and serial(seq, commit.boundary) >= self.registers["LAG"]):
             self.retire(cycle, cycle)
+
+    def header_only(self, expected, cycle):
+        commit = self.commit
+        if (expected.view.beats_sent == 0 and commit is not None and commit.swap is not None
+                and commit.swap[0] <= cycle <= commit.done[1]):
+            self.extend_copy(1)
 
     def weigh(self, expected, seq, epoch, a0, f0, models):
         view = expected.view
@@ -553,9 +631,11 @@ class Engine:
     # Register port
     # -------------------------------------------------------------------------
     def held(self, cycle):
+        """(surely, maybe) a packet held before an edge. A header taken on
+        the edge itself is not held yet."""
         sure = maybe = False
         for expected in self.taken:
-            if expected.header_cycle > cycle:
+            if expected.header_cycle >= cycle:
                 break
             if expected.header_cycle < self.reset_cycle:
                 continue
@@ -568,9 +648,9 @@ class Engine:
                             self.ready.earliest_high(expected.header_cycle + 1, beats))
             else:
                 leave = expected.last_cycle
-            if expected.header_cycle <= cycle - 1 and leave >= cycle + 1 and expected.last_cycle >= 0:
+            if leave >= cycle and expected.last_cycle >= 0:
                 sure = True
-            if end >= cycle - 1:
+            if end >= cycle:
                 maybe = True
         return sure, maybe
 
@@ -611,8 +691,7 @@ class Engine:
             self.clear_done = (self.clear_done[0], cycle)
             self.signal("cleared", cycle, cycle, 1)
         if name is None:
-            expect.errors = {0, 1}
-            expect.open_reason = "write to an unlisted address (section 9.1)"
+            expect.note = "unlisted address, write ignored (section 9.4)"
             return
         if name in READ_ONLY:
             self.refuse(expect, "read-only register (section 9.4)")
@@ -625,6 +704,8 @@ class Engine:
                                      "the table clear could finish (section 9.4)")
             elif data & 1:
                 self.command(expect, cycle, data)
+            else:
+                expect.note = "COMMAND with bit 0 clear has no effect (section 7.3)"
             return
         if name == "TABLE_OP":
             if not full:
@@ -665,6 +746,13 @@ class Engine:
                            f"{name} locked while a commit is in progress or a packet is held "
                            "(section 9.4)"):
                 return
+            if progress is None:
+                self.close_commit(cycle)
+        if (name == "JUMP" and merged < 1) or (name == "LAG" and merged > LAG_MAX):
+            expect.errors = {1}
+            expect.open_reason = None
+            expect.note = f"{name} out of range (section 9.4)"
+            return
         if name in ("RUN", "LAYOUT"):
             run = merged if name == "RUN" else self.registers["RUN"]
             layout = merged if name == "LAYOUT" else self.registers["LAYOUT"]
@@ -680,24 +768,51 @@ class Engine:
             self.idle_written = cycle
 
     def command(self, expect, cycle, data):
-        progress = self.in_progress(cycle)
-        refused = self.decide(expect, progress is True, progress is None,
-                              "commit command while a commit is in progress (section 7.3)")
-        if refused:
-            self.counters[C_REFUSED].add(cycle, cycle)
-            self.causes[CAUSE_REFUSED].add(cycle, cycle)
-            self.signal("refused", cycle, cycle, 1)
-            return
-        if self.commit is not None:
-            self.finish_commit()
+        rebase = bool(data & 2)
         target = self.registers["COMMIT_SEQ"]
+        commit = self.commit
+
+        # Every rule is judged on the state before the edge. A lookup on the
+        # edge moves H and may retire the commit, and neither counts here.
+        highest = self.highest_before if self.edge_of_highest == cycle else self.highest
+        armed = commit is not None and (commit.retire is None or commit.retire[0] >= cycle)
+
+        # Re-base of an armed commit
+        if rebase and armed:
+            if commit.retire is None and self.idle_open is not None:
+                lo, hi = self.idle_open
+                if self.decide(expect, False, True, "re-base while the idle rule may have "
+                               "retired the commit (section 7.3)"):
+                    self.retire(lo, min(hi, cycle - 1))
+                    self.refused_command(cycle)
+                    return
+            self.replace(cycle, target)
+            self.cover["re-base of an armed commit"] += 1
+            if self.errors_since_restart:
+                self.cover["re-base of an armed commit behind sequence errors"] += 1
+            return
+
+        # Any other command
+        progress = self.in_progress(cycle)
+        far = not rebase and highest is not None and serial(target, highest) > self.registers["JUMP"]
+        why = ("commit more than J ahead of H (section 7.3)" if far and progress is not True
+               else "commit command while a commit is in progress (section 7.3)")
+        if self.decide(expect, progress is True or far, progress is None, why):
+            self.refused_command(cycle)
+            if far and progress is not True:
+                self.cover["commit refused more than J ahead"] += 1
+            return
+        if rebase and highest is not None and serial(target, highest) <= 0:
+            self.cover["re-base behind H"] += 1
+        if self.commit is not None:
+            self.close_commit(cycle)
         late = False
-        if data & 2 or self.highest is None:
+        if rebase or self.highest is None:
             boundary = target
             self.highest = (target - 1) & MASK32
             self.signal("HIGHEST", cycle, cycle, self.highest)
             self.signal("h_valid", cycle, cycle, 1)
-            if data & 2:
+            if rebase:
                 self.retired = None
         elif serial(target, self.highest) > 0:
             boundary = target
@@ -720,6 +835,28 @@ class Engine:
         self.commit = commit
         self.commit_log.append(commit)
 
+    def refused_command(self, cycle):
+        self.counters[C_REFUSED].add(cycle, cycle)
+        self.causes[CAUSE_REFUSED].add(cycle, cycle)
+        self.signal("refused", cycle, cycle, 1)
+
+    def replace(self, cycle, target):
+        """Re-base of an armed commit: new boundary, H = N - 1, R forgotten,
+        same epoch and shadow copies. Table writes are refused while armed,
+        so the image taken at the arm still holds."""
+        commit = self.commit
+        if commit.retire is not None:
+            self.unretire()
+        commit.boundary = target
+        commit.arm = cycle
+        self.highest = (target - 1) & MASK32
+        self.retired = None
+        self.signal("HIGHEST", cycle, cycle, self.highest)
+        self.signal("h_valid", cycle, cycle, 1)
+        self.signal("late", cycle, cycle, 0)
+        self.signal("refused", cycle, cycle, 0)
+        self.signal("BOUNDARY", cycle, cycle, target)
+
     def table_op(self, expect, cycle, op):
         index_value = self.registers["TABLE_INDEX"]
         is_model = index_value >> 16 & 1
@@ -735,7 +872,7 @@ class Engine:
                            "shadow operation while a commit is in progress (section 9.3)"):
                 return
             if self.commit is not None:
-                self.finish_commit()
+                self.close_commit(cycle)
         if op == 1:
             if len(self.staging) != 1:
                 expect.open_reason = "table write of staging words read while copies swapped"
@@ -767,8 +904,7 @@ class Engine:
     def apb_read(self, expect, cycle, name):
         expect.errors = {0}
         if name is None:
-            expect.errors = {0, 1}
-            expect.open_reason = "read of an unlisted address (section 9.1)"
+            expect.note = "unlisted address reads 0 (section 9.4)"
             expect.fields = [("data", 0, 32, {0})]
             return
         expect.read_name = name
@@ -848,7 +984,9 @@ class Engine:
         for index, header, last in takes:
             expected = Expected(self.packets[index], header, last, finish=finish[index])
             self.taken.append(expected)
-            events.append((header, 0, "header", expected))
+            # A locked write on the edge of a header applies to it, a LAG,
+            # JUMP or IDLE write or a command on the edge of a lookup does not
+            events.append((header, 3, "header", expected))
             events.append((header + 2, 1, "lookup", expected))
         for record, command in self.match_apb():
             expect = ApbExpect(record, command, {0})

@@ -479,7 +479,43 @@ def test_stale(stim):
     for offset, group in ((6, 0), (1, 1), (7, 0), (8, 0)):
         stim.packet(time, 1, group, base + offset)
         time += 30
-    stim.final_reads(time + copy + DONE_MARGIN)
+    time = idle_far_boundary(stim, time + copy + DONE_MARGIN, base + 8)
+    stim.final_reads(time)
+
+
+def idle_far_boundary(stim, time, highest):
+    """Idle retirement only while B is at most one slice ahead of H, and a
+    lookup on the edge at which the count reaches IDLE."""
+    rng = stim.rng
+    idle = 50
+
+    # B five slices ahead of H: the idle rule must wait for H to come within one
+    stim.write(IDLE, idle, time)
+    stim.write_model(0, *random_model(rng, highest))
+    copy = stim.commit(highest + 5)
+    stim.read(STATUS, stim.apb_time + 8 * idle)
+    time = stim.apb_time + 20
+    stim.packet(time, 1, 0, highest + 4)
+    highest += 4
+    time += 8 * idle + copy + DONE_MARGIN
+    stim.read(STATUS, time)
+    stim.read(BOUNDARY)
+    time = stim.apb_time + 20
+    stim.packet(time, 1, 1, highest)
+    stim.packet(time + 30, 1, 0, highest + 1)
+    highest += 1
+    time += 300
+
+    # Unmapped headers exactly IDLE apart, each looked up on the edge at which
+    # the count would reach IDLE, hold off the retirement until they stop
+    stim.packet(time, 9, 9, highest)
+    stim.commit(highest + 1, time + 10)
+    for k in range(1, 7):
+        stim.packet(time + k * idle, 9, 9, highest)
+    stim.read(STATUS, time + 6 * idle + 10)
+    time += 7 * idle + 16 + DONE_MARGIN
+    stim.read(STATUS, time)
+    return stim.apb_time + 20
 
 
 def test_range(stim):
@@ -653,7 +689,80 @@ def test_rebase(stim):
     for k in range(3, 10):
         stim.packet(time, 4, 4, 0x100 + k)
         time += 40
-    stim.final_reads(time + copy + DONE_MARGIN)
+    time = rebase_while_armed(stim, time + copy + DONE_MARGIN)
+    stim.final_reads(time)
+
+
+def rebase_while_armed(stim, time):
+    """Commits stuck behind sequence errors and re-bases behind H. Source 4
+    group 4 is mapped, P = 8, LAG = 2, J = 0x400 and the idle rule is off."""
+    rng = stim.rng
+    restart = 0x01234567
+
+    # Re-base to 0 with the idle rule off: H = 0xFFFFFFFF, and every header of
+    # the restarted time base is a sequence error
+    stim.write_model(0, *random_model(rng, restart), time=time)
+    copy = stim.commit(0, rebase=True)
+    stim.read(HIGHEST)
+    stim.read(BOUNDARY)
+    time = stim.apb_time + 20
+    for k in range(5):
+        stim.packet(time, 4, 4, restart + k)
+        time += 40
+    stim.write(COMMAND, 1, time)
+    stim.write(TABLE_INDEX, MODEL_TABLE | 1)
+    stim.write(TABLE_OP, OP_WRITE, cost=TABLE_OP_CYCLES)
+    stim.read(STATUS)
+
+    # A re-base replaces the armed commit with the same epoch and shadow
+    boundary = restart + 5
+    stim.write(COMMIT_SEQ, boundary)
+    stim.write(COMMAND, 3)
+    stim.read(STATUS)
+    stim.read(HIGHEST)
+    stim.read(BOUNDARY)
+    time = stim.apb_time + 20
+    for offset in (-1, 0, 1, 2, 3, -1):
+        stim.packet(time, 4, 4, boundary + offset)
+        time += 40
+    time += copy + DONE_MARGIN
+    stim.read(STATUS, time)
+
+    # Idle rule on: a header restarts the count, the re-base to 0 arms just
+    # after it, and the sequence errors that follow must not restart it
+    stim.write(IDLE, 100)
+    stim.write_model(1, *random_model(rng, restart))
+    stim.write(COMMIT_SEQ, 0)
+    time = stim.apb_time + 20
+    stim.packet(time, 4, 4, boundary + 4)
+    stim.write(COMMAND, 3, time + 3)
+    copy = 16 + (BEATS[stim.run & 3] + 1)
+    stim.dirty_map, stim.dirty_model = set(), set()
+    for k in range(12):
+        stim.packet(time + 30 + 30 * k, 4, 4, restart + 0x100 + k)
+    stim.read(STATUS, time + 100 + 50 + copy + 150)
+    stim.read(BOUNDARY)
+    time += 30 * 13 + 100
+
+    # Recovery by a re-base once the commit is done, then a re-base behind H
+    later = restart + 0x200
+    stim.write(IDLE, 0, time)
+    stim.write_model(0, *random_model(rng, later))
+    copy = stim.commit(later, rebase=True)
+    time = stim.apb_time + 20
+    for k in range(6):
+        stim.packet(time, 4, 4, later + k)
+        time += 40
+    time += copy + DONE_MARGIN
+    highest = later + 5
+    stim.write_model(1, *random_model(rng, later), time=time)
+    copy = stim.commit(highest - 3, rebase=True)
+    stim.read(HIGHEST)
+    time = stim.apb_time + 20
+    for seq in (highest - 1, highest - 4, highest + 1):
+        stim.packet(time, 4, 4, seq)
+        time += 40
+    return time + copy + DONE_MARGIN
 
 
 def test_corrupt_seq(stim):
@@ -810,7 +919,22 @@ def test_reset_traffic(stim):
     stim.pace(time, "rate:10")
     for k in range(20):
         stim.packet(time, *sources[k % 2], 0x50 + k // 2, amp=13)
-    stim.final_reads(time + 2000)
+    time = stim.final_reads(time + 2000)
+
+    # A second reset with irq high, the input and output busy at full pace
+    # and APB accesses issued while rst_n is low
+    time += 100
+    stim.pace(time, "full")
+    for k in range(30):
+        stim.packet(time, *sources[k % 2], 0x60 + k // 2, amp=13)
+    reset_at = time + 120
+    stim.reset(reset_at, 6)
+    for offset in (1, 3):
+        stim.add(reset_at + offset, f"apb_read 0x{STATUS:03x}")
+    stim.apb_time = reset_at + 10
+    stim.read(IRQ_STATUS, reset_at + 10)
+    stim.read(COUNTER)
+    stim.final_reads(reset_at + 1300)
 
 
 def test_apb_rules(stim):
@@ -897,14 +1021,111 @@ def test_apb_rules(stim):
     stim.read(STATUS, time)
     for antenna in range(40, 80):
         stim.write_model(antenna, *random_model(rng, 0x44))
-    stim.commit(0x60)
+    # One slice ahead of H = 0x42, so that the idle rule can retire it
+    stim.commit(0x43)
     time = stim.apb_time + 50 + 60
     stim.read(STATUS, time)
     for antenna in (79, 40, 60):
         stim.read_entry(antenna, model=True)
     stim.read(STATUS)
     stim.write(IRQ_ENABLE, 0, stim.apb_time + 16 + 2 * 0 + 33 * 40 + DONE_MARGIN)
-    stim.final_reads()
+    time = register_rules(stim, stim.apb_time + 20, highest=0x42)
+    stim.final_reads(time)
+
+
+def register_rules(stim, time, highest):
+    """Unlisted addresses, JUMP and LAG ranges, counter clears, COMMAND
+    without bit 0, commits far ahead of H, a re-base of an armed commit,
+    commands around the end of a copy-back and requests on the edge of a
+    header or a lookup. Source 0 group 0 is mapped to antenna 0, R = H + 1,
+    IDLE = 50 and LAG = 1."""
+    rng = stim.rng
+
+    # Unlisted addresses
+    for address in (0x034, 0x038, 0x03C, 0x048, 0x07C, 0x088, 0x08C, 0x0A8, 0x0FC, 0x128,
+                    0x200, 0xFFC):
+        stim.read(address, time)
+        time = 0
+    for address in (0x034, 0x088, 0x128, 0xFFC):
+        stim.write(address, 0xFFFFFFFF)
+        stim.read(address)
+
+    # JUMP and LAG ranges, on the merged value
+    for value, strobe in ((0, None), (0x01000000, None), (0, 0x2), (0, 0x1), (1, None)):
+        stim.write(JUMP, value, strobe=strobe)
+        stim.read(JUMP)
+    for value, strobe in ((0x8000, None), (0xFFFF, None), (0x7FFF, None), (0x80, 0x2)):
+        stim.write(LAG, value, strobe=strobe)
+        stim.read(LAG)
+    stim.write(LAG, 1)
+    stim.write(JUMP, 0x400)
+
+    # COMMAND without bit 0 has no effect, also with a re-base asked for
+    for value in (0, 2, 0xFFFFFFFE):
+        stim.write(COMMAND, value)
+    stim.read(STATUS)
+    stim.read(BOUNDARY)
+    stim.read(COUNTER + 4 * 9)
+
+    # Commits more than J ahead of H are refused, one exactly J ahead arms
+    # and cannot retire by the idle rule
+    for ahead in (0x401, 0x7FFFFFFF):
+        stim.write(COMMIT_SEQ, highest + ahead)
+        stim.write(COMMAND, 1)
+        stim.read(STATUS)
+    stim.write(COMMIT_SEQ, highest + 0x400)
+    stim.write(COMMAND, 1)
+    stim.read(STATUS, stim.apb_time + 300)
+    stim.write(COMMAND, 2)
+    stim.write(COMMAND, 1)
+    stim.read(STATUS)
+
+    # Counter clears need every strobe
+    for strobe in (0x7, 0xE, 0x8, 0x3):
+        stim.write(COUNTER + 4 * 9, 0, strobe=strobe)
+        stim.read(COUNTER + 4 * 9)
+
+    # A re-base replaces it, one slice ahead, and the idle rule retires it
+    stim.write(COMMIT_SEQ, highest + 1)
+    stim.write(COMMAND, 3)
+    stim.read(HIGHEST)
+    stim.read(BOUNDARY)
+    stim.read(STATUS, stim.apb_time + 200)
+
+    # Commands every other cycle across the end of a copy-back: each is
+    # refused until busy has cleared, and the first one accepted arms again
+    stim.write_model(5, *random_model(rng, highest))
+    stim.dirty_map, stim.dirty_model = set(), set()
+    stim.write(COMMAND, 1)
+    start = stim.apb_time
+    for _ in range(40):
+        stim.write(COMMAND, 1, start, cost=2)
+    time = stim.apb_time + 50 + 16 + DONE_MARGIN
+    stim.read(STATUS, time)
+
+    # A locked write on the edge at which a header is taken applies to it.
+    # The write completes one cycle after its time, the header at its time.
+    time = stim.apb_time + 300
+    stim.write(RUN, 0x0102, time)
+    stim.packet(time + 1, 0, 0, highest + 1, amp=12)
+    time += 300
+    stim.write(SHIFT, 9, time)
+    stim.packet(time + 1, 0, 0, highest + 2, amp=12)
+    time += 300
+
+    # On the edge after the header the packet is held, so the write is refused
+    stim.packet(time, 0, 0, highest + 3, amp=12)
+    stim.write(SHIFT, 12, time)
+    time += 300
+
+    # A JUMP write on the edge of a lookup applies to later lookups only
+    stim.packet(time, 0, 0, highest + 6, amp=12)
+    stim.write(JUMP, 1, time + 1)
+    stim.packet(time + 100, 0, 0, highest + 8, amp=12)
+    stim.packet(time + 200, 0, 0, highest + 7, amp=12)
+    stim.write(JUMP, 0x400, time + 300)
+    stim.read(COUNTER + 4 * 3)
+    return stim.apb_time + 400
 
 
 def random_entries(stim, sources, seq, spread=1 << 10):
