@@ -56,7 +56,6 @@ module cpr_fdw_axis_sink
   beat_t        middle_data;
   logic  [31:0] middle_keep;
   logic         middle_last;
-  bit           in_reset;
   bit           stalled;
   beat_t        stalled_data;
   logic  [31:0] stalled_keep;
@@ -78,7 +77,6 @@ module cpr_fdw_axis_sink
     middle_data      = '0;
     middle_keep      = '0;
     middle_last      = 1'b0;
-    in_reset         = 0;
     stalled          = 0;
     stalled_data     = '0;
     stalled_keep     = '0;
@@ -103,10 +101,10 @@ module cpr_fdw_axis_sink
   always @(posedge clk) begin
     bit moved;
 
-    // The reset is synchronous, so tvalid is checked from its second edge
+    // tvalid is gated by rst_n, so it is checked from the first edge of a reset
     moved = 0;
     if (!rst_n) begin
-      if (in_reset && tvalid !== 1'b0) violation(cycle, "m_axis_tvalid not low in reset");
+      if (tvalid !== 1'b0) violation(cycle, "m_axis_tvalid not low in reset");
       if (in_packet) close_packet(-1);
       stalled = 0;
     end else begin
@@ -174,7 +172,6 @@ module cpr_fdw_axis_sink
       stalled_keep = tkeep;
       stalled_last = tlast;
     end
-    in_reset = !rst_n;
 
     // Next tready, driven inverted until the falling edge
     if (ready_load) begin

@@ -24,10 +24,8 @@ module cpr_fdw_port_check
   logic middle_reset;
   logic middle_ready;
   bit   access_waited;
-  bit   in_reset;
 
   initial begin
-    in_reset      = 0;
     middle_reset  = 1'b0;
     middle_ready  = 1'b0;
     access_waited = 0;
@@ -44,13 +42,12 @@ module cpr_fdw_port_check
     middle_ready <= s_tready;
   end
 
-  // The reset is synchronous, so outputs are checked from the second edge of a reset
+  // Outputs are gated by rst_n, so they are checked from the first edge of a reset
   always @(posedge clk) begin
-    in_reset <= (rst_n !== 1'b1);
     if (rst_n !== 1'b1) begin
-      if (in_reset && s_tready !== 1'b0) violation(cycle, "s_axis_tready not low in reset");
-      if (in_reset && pready !== 1'b0) violation(cycle, "pready not low in reset");
-      if (in_reset && irq !== 1'b0) violation(cycle, "irq not low in reset");
+      if (s_tready !== 1'b0) violation(cycle, "s_axis_tready not low in reset");
+      if (pready !== 1'b0) violation(cycle, "pready not low in reset");
+      if (irq !== 1'b0) violation(cycle, "irq not low in reset");
       access_waited <= 0;
     end else begin
 

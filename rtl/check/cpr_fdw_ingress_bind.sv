@@ -17,6 +17,7 @@ bind cpr_fdw_ingress cpr_fdw_ingress_check #(
     .beat_first      (beat.first),
     .beat_last       (beat.last),
     .beat_new_antenna(beat.new_antenna),
+    .beat_antenna    (beat.antenna),
     .data_valid      (data.valid),
     .data_ready      (data.ready),
     .data_header     (data.header),

@@ -22,6 +22,7 @@ module cpr_fdw_ingress_check
     input logic beat_first,
     input logic beat_last,
     input logic beat_new_antenna,
+    input antenna_t beat_antenna,
 
     input logic data_valid,
     input logic data_ready,
@@ -49,6 +50,7 @@ module cpr_fdw_ingress_check
   logic                             header_taken;
   int unsigned                      payload_beats;
   int unsigned                      descriptor_count;
+  antenna_t                         previous_antenna;
   int unsigned                      pop_count;
   logic                             pop_open;
 
@@ -78,6 +80,7 @@ module cpr_fdw_ingress_check
       end
       if (beat_valid) begin
         descriptor_count <= beat_last ? 0 : descriptor_count + 1;
+        previous_antenna <= beat_antenna;
       end
       if (data_valid && data_ready) begin
         pop_open  <= !(data_last && !data_header);
@@ -170,6 +173,11 @@ module cpr_fdw_ingress_check
 
   a_descriptor_new_antenna :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_first |-> beat_new_antenna);
+
+  // A model read is made exactly where the antenna changes
+  a_descriptor_antenna_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_first |-> beat_new_antenna == (beat_antenna != previous_antenna));
 
   a_header_between_packets :
   assert property (@(posedge clk) disable iff (!rst_n)
