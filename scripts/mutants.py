@@ -2,7 +2,7 @@
 # =============================================================================
 # mutants.py : draw and run one-line RTL faults
 # =============================================================================
-"""Draw one-line faults into the mutant table, or run the table.
+"""Draw one-line faults into the mutant table, renumber its rows, or run it.
 
 draw: candidate lines of the unit RTL are split into control and data lines,
 shuf draws from each pool with a fixed random source, and each drawn line
@@ -32,6 +32,13 @@ UNIT_FILES = {
     "stream": r"rtl/cpr_stream.*\.sv",
     "remap": r"rtl/cpr_remap.*\.sv",
     "ctrl": r"rtl/cpr_ctrl.*\.sv",
+    "fdw_ingress": r"rtl/cpr_fdw_(ingress|header|fifo).*\.sv",
+    "fdw_tables": r"rtl/cpr_fdw_tables.*\.sv",
+    "fdw_phase": r"rtl/cpr_fdw_phase.*\.sv",
+    "fdw_rotor": r"rtl/cpr_fdw_rotor.*\.sv",
+    "fdw_lanes": r"rtl/cpr_fdw_lane.*\.sv",
+    "fdw_egress": r"rtl/cpr_fdw_egress.*\.sv",
+    "fdw_ctrl": r"rtl/cpr_fdw_ctrl.*\.sv",
 }
 
 # Test that must catch a fault of each unit
@@ -42,6 +49,13 @@ UNIT_TEST = {
     "stream": "unit_stream",
     "remap": "unit_remap_ctrl",
     "ctrl": "unit_remap_ctrl",
+    "fdw_ingress": "fdw_malformed",
+    "fdw_tables": "fdw_commit_offsets",
+    "fdw_phase": "unit_fdw_weight",
+    "fdw_rotor": "unit_fdw_weight",
+    "fdw_lanes": "fdw_saturation",
+    "fdw_egress": "fdw_smoke",
+    "fdw_ctrl": "fdw_apb_rules",
 }
 
 # Fixed operator list, tried in this order
@@ -101,13 +115,13 @@ def mutate(text):
     return None
 
 
-def candidates():
+def candidates(units=None):
     files = subprocess.run(["git", "ls-files", "rtl"], cwd=ROOT, check=True,
                            capture_output=True, text=True).stdout.split()
     pools = {"control": [], "data": []}
     for path in sorted(files):
         unit = unit_of(path)
-        if unit is None:
+        if unit is None or (units and unit not in units):
             continue
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, start=1):
@@ -137,7 +151,7 @@ def read_table(path):
 def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
-    pools = candidates()
+    pools = candidates(set(args.units.split(",")) if args.units else None)
     source = os.path.join(args.build, "random_source")
     os.makedirs(args.build, exist_ok=True)
     with open(source, "wb") as handle:
@@ -159,7 +173,8 @@ def draw(args):
             added.append({"unit": unit, "file": path, "line": number,
                           "kind": kind, "old": text.strip(),
                           "new": mutate(text).strip(), "test": UNIT_TEST[unit]})
-    next_id = len(rows) + 1
+    # Rows that left the table keep their numbers, so count on from the highest
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     new_file = not os.path.exists(args.table)
     with open(args.table, "a") as handle:
         if new_file:
@@ -190,7 +205,7 @@ def apply_row(row, tree):
 def run_row(row, args):
     tree = os.path.join(args.build, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
     if not apply_row(row, tree):
         return "gone", "line has changed, row must leave the table"
     result = os.path.join("build", "test", row["test"] + ".result")
@@ -260,15 +275,46 @@ def read_waivers(path):
     return waived
 
 
+def renumber(args):
+    # A row follows its line when edits above it move it. The old text must
+    # still be there exactly once, or the row is reported and left as it is.
+    with open(args.table) as handle:
+        lines = handle.read().split("\n")
+    moved = unresolved = 0
+    for position, text in enumerate(lines):
+        fields = text.split("\t")
+        if text.startswith("#") or len(fields) != len(HEADER) or fields[0] == "id":
+            continue
+        row = dict(zip(HEADER, fields))
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            source = [line.strip() for line in handle.read().split("\n")]
+        number = int(row["line"])
+        if number <= len(source) and source[number - 1] == row["old"]:
+            continue
+        matches = [index + 1 for index, line in enumerate(source) if line == row["old"]]
+        if len(matches) == 1:
+            fields[HEADER.index("line")] = str(matches[0])
+            lines[position] = "\t".join(fields)
+            moved += 1
+        else:
+            print(f"{row['id']}: old text found {len(matches)} times in {row['file']}")
+            unresolved += 1
+    with open(args.table, "w") as handle:
+        handle.write("\n".join(lines))
+    print(f"mutants: {moved} rows renumbered, {unresolved} unresolved")
+    return 1 if unresolved else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("action", choices=["draw", "run", "renumber"])
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", default="", help="comma-separated units to draw from")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
@@ -276,6 +322,8 @@ def main():
     if args.action == "draw":
         draw(args)
         return 0
+    if args.action == "renumber":
+        return renumber(args)
     return run(args)
 
 
