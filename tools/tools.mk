@@ -16,6 +16,14 @@ sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) --two-st
 sim_gls = $(SIM) sim -f $(1) $(2) $(3) $(foreach define,$(4),-D$(define)) -nospecify \
           --top $(5) --seed $(6) $(SIM_FLAGS) $(7) > $(8) 2>&1
 
+# $(call sim_activity,FILELIST,NETLIST,MODELS,DEFINES,TOP,SEED,PLUSARGS,LOG,SAIF,SCOPE,FROM_NS):
+# as sim_gls, and the toggles of every net of SCOPE from FROM_NS to the end of
+# the run go to SAIF. The start is counted in the 10 ps precision that the
+# kit's cell models set.
+sim_activity = $(SIM) sim -f $(1) $(2) $(3) $(foreach define,$(4),-D$(define)) -nospecify \
+               --top $(5) --seed $(6) $(SIM_FLAGS) --activity $(9) --activity-scope $(10) \
+               --activity-from $$(( $(11) * 100 )) $(7) > $(8) 2>&1
+
 # A build error of the simulator, as against a failed check at run time
 SIM_BUILD_ERROR = ^[^ ]+:[0-9]+: error:
 
@@ -80,6 +88,8 @@ eq_space := $(subst ,, )
 PNR_EXE        ?= $(shell command -v $(PNR))
 PNR_FLOW       ?= $(FLOW_HOME)/Makefile
 PNR_CORES      ?= 4
+# $(call pnr_script,SCRIPT,LOG): an OpenROAD script on its own
+pnr_script = $(PNR_EXE) -no_init -exit $(1) > $(2) 2>&1
 # $(call pnr_flow,CONFIG,WORK,VARIABLES): the flow's make, free of the caller's flags
 pnr_flow = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $(PNR_FLOW) \
            DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
