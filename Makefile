@@ -237,3 +237,41 @@ pnr:
 	$(call pnr_run,syn/config.mk,$(PNR_DIR)/$(PNR_TOP).v,$(PNR_DIR)/flow,$(PNR_DIR)/flow.log,DESIGN_NAME=$(PNR_TOP) $(PNR_VARS)) \
 	  || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)/flow
+
+# -----------------------------------------------------------------------------
+# Power of the routed block from simulated activity
+# -----------------------------------------------------------------------------
+# The routed netlist runs a window of the target 1 load and the same window of
+# an idle run, which is the target 1 stimulus without its packets. Cycle c of
+# the testbench starts at 2 x (c + 33) ns, two units a cycle behind 32 cycles
+# of reset.
+POWER_RESULTS   = $(PNR_DIR)/flow/results/ihp-sg13g2/$(PNR_TOP)/base
+POWER_DIR       = $(BUILD)/power
+POWER_START    ?= 16000
+POWER_CYCLES   ?= 4096
+POWER_FROM_NS   = $(shell echo $$(( 2 * ($(POWER_START) + 33) )))
+POWER_FAST_LIBS := $(PDK_CELLS)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib \
+                   $(foreach m,$(SRAM_MACROS),$(PDK_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+
+.PHONY: power
+power:
+	@for file in 6_final.v 6_final.odb 6_final.sdc 6_final.spef; do \
+	   [[ -f $(POWER_RESULTS)/$$file ]] || { echo "power: no $(POWER_RESULTS)/$$file, run make pnr first"; exit 1; }; done
+	@rm -rf $(POWER_DIR) && mkdir -p $(POWER_DIR)
+	@sed '/^-f rtl\//d' dv/tb/tb.f > $(POWER_DIR)/tb.f; cat dv/gls/activity.f >> $(POWER_DIR)/tb.f
+	$(PYTHON) dv/model/cpr_stim.py target1 --out $(POWER_DIR)/load.stim > $(POWER_DIR)/stim.log 2>&1
+	grep -v ' pkt ' $(POWER_DIR)/load.stim > $(POWER_DIR)/idle.stim
+	@for window in load idle; do \
+	   d=$(POWER_DIR)/$$window; mkdir -p $$d; \
+	   $(call sim_activity,$(POWER_DIR)/tb.f,$(POWER_RESULTS)/6_final.v,$(GLS_MODELS),FUNCTIONAL,tb_top,$(SEED),+stim=$(POWER_DIR)/$$window.stim +log=$$d/observed.log +activity_start=$(POWER_START) +activity_cycles=$(POWER_CYCLES),$$d/sim.log,$$d/activity.saif,tb_top.u_dut,$(POWER_FROM_NS)) \
+	     || { tail -20 $$d/sim.log; echo "power: $$window simulation failed"; exit 1; }; \
+	   grep 'cpr_activity_window:' $$d/sim.log || { echo "power: $$window run ended before its window"; exit 1; }; \
+	   $(PYTHON) scripts/power_saif.py $$d/activity.saif $$d/activity.txt || exit 1; \
+	   POWER_ODB=$(POWER_RESULTS)/6_final.odb POWER_SDC=$(POWER_RESULTS)/6_final.sdc \
+	   POWER_SPEF=$(POWER_RESULTS)/6_final.spef POWER_ACTIVITY=$$d/activity.txt \
+	   POWER_REPORT=$$d/power.rpt SLOW_LIB_FILES="$(SYN_LIBS)" FAST_LIB_FILES="$(POWER_FAST_LIBS)" \
+	   $(call pnr_script,syn/cpr_power.tcl,$$d/power.log) \
+	     || { tail -20 $$d/power.log; echo "power: $$window analysis failed"; exit 1; }; \
+	   grep -h 'Activity set' $$d/power.log; \
+	 done
+	$(PYTHON) scripts/power_report.py $(POWER_DIR)/load/power.rpt $(POWER_DIR)/idle/power.rpt

@@ -398,22 +398,49 @@ reason, because an enable on an untimed path keeps its multiplexer. A RAM is
 enabled only in a cycle that uses it. Fill payloads are zero, and idle output
 data holds its last value. No counter or scan is wider than it needs to be.
 
+The power of the routed block is computed from simulated activity (make
+power). The routed netlist runs in the gate-level testbench twice: with the
+target 1 stimulus, and with the same stimulus without its packets, so the
+block is configured and clocked but idle. The toggles of every net are
+recorded from cycle 16,000 for 4,096 cycles, which lie in the steady part of
+the target 1 run. Each net's toggle rate and duty are set on its driver, and
+the routed design with its extracted wires is analysed at both corners and
+summed per unit (syn/cpr_power.tcl). Every register starts unknown in the
+gate-level run, and a register that never loads keeps an unknown level,
+mostly on idle data paths. Such a net is taken as static. The difference
+between the two windows is the power of the traffic, and the idle figure
+shows what the clock gates leave.
+
 13 Layout
 =========
 
 The block is placed and routed by the OpenROAD flow for IHP SG13G2, starting
 from the synthesized netlist (make pnr). The settings are kept in
-syn/config.mk, the constraints in syn/cpr_layout.sdc and the supply grid in
+syn/config.mk, the constraints in syn/cpr_layout.sdc, the rows and
+blockages around the macros in syn/cpr_tapcell.tcl and the supply grid in
 syn/cpr_pdn.tcl.
 
 13.1 Floorplan
 --------------
 
 The die is 4,740 um square, and the core lies 20 um inside it to leave room
-for the supply ring. The macro placer of the flow places the 36 SRAM macros.
-It leaves a channel of 40 um at the pin edge of every macro and about 2 um at
-the other edges. Rows are cut 40 um around each macro. Cells are spread to a
-placement density of 0.60.
+for the supply ring. The macro placer of the flow places the 36 SRAM macros
+with a halo of 40 um, and a pin edge may face the next macro across a
+channel of about 42 um. Cells are spread to a placement density of 0.60.
+
+Rows are cut 5 um around each macro, so that the channels hold rows next to
+the pins. Each halo is covered by a soft placement blockage, which keeps
+global placement out of the channels and lets detailed placement and the
+repairs use their rows. Logic in a channel can be reached only through its
+ends, which costs long detours.
+
+An SRAM data output may drive 64 fF, which is less than the wire to a read
+register that the placer puts among the register's own loads. Every used
+data output therefore drives one sg13g2_buf_4, which is inserted at the pin
+after global placement and moved by detailed placement to the nearest row
+(syn/cpr_macro_buffers.tcl). These buffers are marked dont_touch, so later
+repairs keep them, and the wire behind each buffer is repaired like any
+other net.
 
 13.2 Supply grid
 ----------------
@@ -458,7 +485,18 @@ straps of the grid are listed below.
 The layout is timed at a slow corner (1.08 V, 125 C) and a fast corner
 (1.32 V, -40 C for the cells and -55 C for the SRAM macros). The reset input
 is timed like every other input, and its buffer tree is built by the flow.
-There are no timing exceptions. The constraints are listed below.
+There are no timing exceptions.
+
+The ports are assumed to face flip-flops of the neighbouring blocks, clocked
+from the same clock tree as the block with the same insertion delay. Input
+and output delays are therefore given from the clock at a register of the
+block (set_input_delay and set_output_delay with -reference_pin), the
+register that drives irq. Before the tree is built the clock is ideal at that
+pin as at every other, and afterwards the port delays follow the insertion
+delay of the tree at each corner. A virtual clock is not used, because one
+latency would have to serve both corners, and the insertion delay of the tree
+at the fast corner is about half of that at the slow one. The constraints are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -472,9 +510,42 @@ There are no timing exceptions. The constraints are listed below.
      - 0.30 ns for setup, 0.05 ns for hold
    * - Hold margin of the repairs
      - 0.2 ns
-   * - Input delay, every input but clk
+   * - Input delay, every input but clk, from the clock at the reference
+       register
      - 4.5 ns maximum, 0.5 ns minimum
-   * - Output delay
+   * - Output delay, from the clock at the reference register
      - 4.5 ns maximum, 0.0 ns minimum
    * - Input transition, output load
      - 0.2 ns, 10 fF
+
+The worst setup path at both corners runs from paddr through the address
+decode of the control unit to pslverr. The APB4 slave answers in the access
+phase, so pslverr, pready and prdata follow paddr within the cycle, and a
+register at the port would add a wait state to every access. The path meets
+the 6.3 ns that the two port budgets and the setup uncertainty leave of the
+period, so the inputs are not registered.
+
+13.4 Sign-off checks
+--------------------
+
+The layout passes make pnr when every check below holds at both corners,
+after extraction of the routed wires (syn/cpr_final_checks.tcl). A missing
+report or count fails the check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Pass
+   * - Unrouted nets, router DRC violations
+     - none
+   * - Setup and hold slack
+     - 0 ns or more
+   * - Maximum slew, capacitance and fanout of every pin, against the limits
+       of the Liberty files
+     - no violation
+
+The limits that bind are the 64 fF load of an SRAM data output, the
+0.595 ns slew at the SRAM inputs and the fanout of 8 that the cell library
+sets as its default.

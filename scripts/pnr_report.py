@@ -12,6 +12,7 @@ import re
 import sys
 
 CORNERS = ("slow", "fast")
+LIMITS = ("slew", "capacitance", "fanout")
 
 
 class Missing(Exception):
@@ -49,11 +50,13 @@ def worst_paths(text, source):
     blocks = re.split(r"^corner (\S+) (setup|hold)\s*$", text, flags=re.M)
     for index in range(1, len(blocks) - 2, 3):
         corner, check, body = blocks[index], blocks[index + 1], blocks[index + 2]
+        # One row per path group, of which the least slack counts
         for line in body.splitlines():
             match = row.match(line.strip())
             if match:
-                paths[(corner, check)] = (match.group(1), match.group(3), float(match.group(5)))
-                break
+                path = (match.group(1), match.group(3), float(match.group(5)))
+                if (corner, check) not in paths or path[2] < paths[(corner, check)][2]:
+                    paths[(corner, check)] = path
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (corner, check) not in paths:
@@ -62,6 +65,31 @@ def worst_paths(text, source):
     if not unrouted:
         raise Missing(f"{source}: no unrouted net count")
     return paths, int(unrouted.group(1))
+
+
+def limit_violations(text, source):
+    # One count per corner and limit from the final checks
+    counts = {}
+    for corner, kind, count in re.findall(
+            r"^corner (\S+) max (slew|capacitance|fanout) violations (\d+)\s*$", text, flags=re.M):
+        counts[(corner, kind)] = int(count)
+    for corner in CORNERS:
+        for kind in LIMITS:
+            if (corner, kind) not in counts:
+                raise Missing(f"{source}: no max {kind} count at corner {corner}")
+    return counts
+
+
+def reference_clock(text, source):
+    # Rising clock arrival at the register that the port delays refer to
+    arrivals = {}
+    for corner, name, early, late in re.findall(
+            r"^corner (\S+) reference (\S+)\s*\n\(\S+ \^\) r (-?[\d.]+):(-?[\d.]+)", text, flags=re.M):
+        arrivals[corner] = (name, float(early), float(late))
+    for corner in CORNERS:
+        if corner not in arrivals:
+            raise Missing(f"{source}: no reference clock arrival at corner {corner}")
+    return arrivals
 
 
 def corner_power(text, source):
@@ -135,7 +163,11 @@ def main():
         capacitance = metric(final, "finish__timing__drv__max_cap", final_json)
 
         checks_path = os.path.join(reports, "6_corner_checks.rpt")
-        paths, unrouted = worst_paths(read(checks_path), checks_path)
+        checks = read(checks_path)
+        paths, unrouted = worst_paths(checks, checks_path)
+        limits = limit_violations(checks, checks_path)
+        reference = reference_clock(checks, checks_path)
+        read(os.path.join(reports, "6_limit_violations.rpt"))
         finish_path = os.path.join(reports, "6_finish.rpt")
         power = corner_power(read(finish_path), finish_path)
         floorplan_log = os.path.join(logs, "2_1_floorplan.log")
@@ -158,12 +190,17 @@ def main():
         for check in ("setup", "hold"):
             start, end, slack = paths[(corner, check)]
             rows.append((f"Worst {check}, {corner}", f"{slack:.3f} ns  {start} -> {end}"))
+    for corner in CORNERS:
+        _, early, late = reference[corner]
+        rows.append((f"Port reference clock, {corner}", f"{early:.3f} to {late:.3f} ns"))
     rows += [
         ("Route DRC violations", f"{drc}"),
         ("Unrouted nets", f"{unrouted}"),
-        ("Max slew violations", f"{slew}"),
-        ("Max capacitance violations", f"{capacitance}"),
     ]
+    for corner in CORNERS:
+        rows.append((f"Limit violations, {corner}",
+                     ", ".join(f"{limits[(corner, kind)]} max {kind}" for kind in LIMITS)))
+    rows.append(("Limit violations, flow metrics", f"{slew} max slew, {capacitance} max capacitance"))
     for corner in CORNERS:
         internal, switching, leakage, total = power[corner]
         rows.append((f"Power, {corner}",
@@ -183,9 +220,12 @@ def main():
     for (corner, check), (start, end, slack) in sorted(paths.items()):
         if slack < 0:
             failures.append(f"{check} slack {slack:.3f} ns at {corner}, {start} -> {end}")
-    # Electrical limits are listed, but the sign-off pass covers routing and slack
+    for corner in CORNERS:
+        for kind in LIMITS:
+            if limits[(corner, kind)]:
+                failures.append(f"{limits[(corner, kind)]} max {kind} violations at {corner}")
     if slew or capacitance:
-        print(f"pnr: note, {slew} max slew and {capacitance} max capacitance violations remain")
+        failures.append(f"flow metrics count {slew} max slew and {capacitance} max capacitance violations")
     if failures:
         print("pnr: FAIL, " + "; ".join(failures))
         return 1

@@ -35,6 +35,13 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 40 40
 export TAPCELL_TCL       = $(dir $(DESIGN_CONFIG))cpr_tapcell.tcl
 
+# Repairs
+# Global routing goes on where a few areas stay over capacity, so that
+# detailed routing clears them, and its DRC count decides.
+export PRE_RESIZE_TCL    = $(dir $(DESIGN_CONFIG))cpr_macro_buffers.tcl
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
+                           -allow_congestion -verbose
+
 # Power grid
 export PDN_TCL = $(dir $(DESIGN_CONFIG))cpr_pdn.tcl
 
