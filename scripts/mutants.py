@@ -243,10 +243,14 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_row(row, args), chosen))
     waived = read_waivers(args.waivers)
-    killed = survived = errors = excused = 0
+    equivalent = read_waivers(args.equivalent)
+    killed = survived = errors = excused = proved = 0
     for row, (status, verdict) in zip(chosen, outcomes):
         if status == "killed":
             killed += 1
+        elif status == "survived" and row["id"] in equivalent:
+            proved += 1
+            status = "survived, proved equivalent: " + equivalent[row["id"]]
         elif status == "survived" and row["id"] in waived:
             excused += 1
             status = "survived, waived: " + waived[row["id"]]
@@ -257,9 +261,9 @@ def run(args):
             errors += 1
             status = "no kill (" + verdict.split("\n")[0] + ")"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {status}")
-    print(f"mutants: {killed} killed, {survived} survived, {excused} waived, "
-          f"{errors} not killed by a check")
-    print(f"mutants: {killed + excused} passed, {survived + errors} failed")
+    print(f"mutants: {killed} killed, {survived} survived, {proved} proved equivalent, "
+          f"{excused} waived, {errors} not killed by a check")
+    print(f"mutants: {killed + proved + excused} passed, {survived + errors} failed")
     return 0 if survived == 0 and errors == 0 else 1
 
 
@@ -312,6 +316,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", default="", help="comma-separated units to draw from")
