@@ -1,0 +1,163 @@
+================================================
+Campobasso-PR Weighting Engine Design Review
+================================================
+
+1 Findings
+==========
+
+The engine's plan was reviewed before any RTL was written, by working
+concrete cases through it at its limits, at errors and mode changes, and
+against its budgets. Findings D1 to D5 come from the review of the plan, and
+D6 to D15 from a second review of the interface specification before the
+RTL was tested. They are listed below with their fixes. Section numbers refer to the Campobasso-PR Weighting Engine
+Interface Specification. The last column names the tests that cover each
+finding, and section 2 states which of them pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 8 24 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - D1 Commit armed behind a header already looked up
+     - H was kept in the ingress after the header checks while the map was
+       read earlier. Header 500 reads the map of epoch E, a commit at
+       N = 500 arms one cycle later with H still 499, and the packet's model
+       reads then come from epoch E + 1.
+     - high
+     - H is kept in the tables and moves at the lookup itself. Lookups and
+       the arm are ordered on one edge, lookup first, and the lookup fixes
+       the copy and epoch of every later read of the packet (sections 7.2,
+       7.3).
+     - fdw_commit_offsets (a commit at every cycle offset from -4 to +4
+       around a lookup at full load), fdw_commits
+   * - D2 Retirement overwrote a copy still being read
+     - With one antenna per beat, a packet of epoch E stalls behind tready
+       low after beat 20. The idle timer retires the commit and the
+       copy-back writes epoch E + 1 values into antennas 20 to 31 of the
+       copy that the packet still reads.
+     - high
+     - A packet is in flight from its lookup to its last model read. The
+       swap waits until no packet of epoch E is in flight, and the idle
+       count is held at zero while one is (section 7.4).
+     - fdw_stall_retire (output stalled mid-packet across a retirement,
+       with the written antennas after the stall point)
+   * - D3 H and B stuck for good
+     - After a channelizer restart from 0 with H = 0x70000000, H never
+       moved, a re-base commit was late with B = H + 1, and no header
+       reached B + LAG, so every write and commit was refused until reset.
+       A single corrupted sequence did the same, and a kept B turned every
+       packet stale after 2^31 slices.
+     - high
+     - Jump limit J and back limit K on H (sequence errors), a re-base
+       commit that sets B = N and H = N - 1, H unset after reset, and R
+       forgotten once H is more than K past it (sections 7.2, 7.3).
+     - fdw_rebase, fdw_corrupt_seq
+   * - D4 Ranges and accuracy could not both hold
+     - tau1 = 1 ns per slice with delta = 2^31 gives 2.15 s of delay, 2,150
+       times the 1 ms range, so tau wrapped or the weight error reached
+       about 1,700 LSB against the stated 2.
+     - medium
+     - tau0 + tau1 delta is formed without wrap and saturates at the delay
+       range with a range error. The accuracy is stated within the range,
+       with tau in units of 2^-52 s and f in units of 2^-10 Hz (sections
+       6.2, 6.7).
+     - fdw_accuracy, fdw_accuracy_sweep, fdw_range, unit_fdw_weight
+   * - D5 Layout change broke stored map entries
+     - A0 = 252 is accepted with A = 4. After the layout changes to A = 8,
+       the packet's antennas 256 to 259 wrap to 0 to 3 and are weighted
+       with the wrong models, silently.
+     - medium
+     - A0 + A <= 256 is checked at every lookup, and a failing packet is
+       dropped as unmapped (section 7.2).
+     - fdw_layout_change
+   * - D6 Armed commit stuck behind sequence errors
+     - A commit armed with COMMIT_SEQ = 0 before traffic sets H = 0xFFFFFFFF.
+       Traffic starts at n = 0x01234567, every header is a sequence error,
+       H never moves, every lookup restarts the idle count, and a re-base
+       was refused because a commit was in progress.
+     - high
+     - A re-base is accepted while a commit is armed and replaces it. The
+       idle count restarts only at lookups that are not sequence errors
+       (sections 7.3, 7.4).
+     - fdw_rebase
+   * - D7 Commit armed far ahead of H
+     - H = 0x80000001 and N = 0 gives d(N, H) = 2^31 - 1, so the commit was
+       armed for 2^31 slices, or retired by the idle rule with R far ahead,
+       which made every packet stale.
+     - medium
+     - A commit other than a re-base with d(N, H) > J is refused, and the
+       idle rule retires only while d(B, H) <= 1 (sections 7.3, 7.4).
+     - fdw_apb_rules, fdw_stale
+   * - D8 Later commit pulled R backwards
+     - Commit 1 at B = 2000 retired by the idle rule at H = 1000. Commit 2
+       at N = 1100 then retired at packet 1116, R became 1100, and packet
+       1117 left with the epoch of both commits although it lies before
+       2000.
+     - medium
+     - Removed by D7: B is at most one slice ahead of H at retirement, so R
+       is never ahead of a later boundary (section 7.4).
+     - fdw_commits, fdw_stale
+   * - D9 Input stopped in mid-packet holds the swap
+     - A packet of epoch E accepted before a board fails stays in flight,
+       so the swap and every later commit wait until reset.
+     - medium
+     - Stated as a rule of the input: it completes every packet that it
+       starts, as a MAC does (section 7.4). No watchdog is built.
+     - none, a limit of the specification
+   * - D10 Counting identity not observable
+     - The identity of packets in, out, drops and held packets was false
+       while a dropped packet's beats were discarded, and repaired and
+       dropped malformed packets share one counter.
+     - medium
+     - Each drop is counted at its header checks or lookup, and the
+       identity is stated per packet rather than over the counters
+       (section 8.1).
+     - fdw_malformed, every test's counter check
+   * - D11 Copy-back bound and active reads
+     - Back-to-back dropped header-only packets take the map in every cycle,
+       and an APB read of the active copy could take every free model cycle.
+     - medium
+     - The copy-back has priority over APB reads, and the bound is stated
+       for packets with a payload, with the delay of header-only runs
+       (section 7.4).
+     - fdw_commits
+   * - D12 Same-edge orderings missing
+     - A locked write and a header on one edge, the idle count and a
+       lookup on one edge, and a command on the edge at which busy clears
+       had no stated outcome.
+     - medium
+     - Rows added to section 7.5.
+     - fdw_apb_rules, fdw_commit_offsets
+   * - D13 Re-base behind H
+     - A re-base at N = 4995 with H = 5000 lets a late packet 4998 leave
+       with the new epoch while packets 4995 to 5000 already left with the
+       old one.
+     - low
+     - Invariant 2 states that a re-base applies to the packets looked up
+       after it (section 2).
+     - fdw_rebase
+   * - D14 Register rules left open
+     - Counter clears with partial strobes, unlisted addresses, COMMAND
+       without bit 0 and JUMP = 0 had no or contradictory outcomes.
+     - low
+     - One rule each in sections 7.3, 8.1 and 9.4.
+     - fdw_apb_rules
+   * - D15 Outputs during reset
+     - A registered tready still high in the cycle in which rst_n falls
+       completes a transfer at the edge that samples rst_n low.
+     - low
+     - tready, tvalid, pready and irq are gated by rst_n (section 10).
+     - fdw_reset_traffic
+
+2 Status of the covering tests
+==============================
+
+Every test named in the last column of the table passes in make test, and so
+do fdw_accuracy and unit_fdw_weight. D9 has no test, because its fix is a
+rule for the input rather than a change of the engine. No engine formal
+proofs have been written, so the epoch proof that the plan names for D1 and
+D2 has not been run.
