@@ -34,15 +34,19 @@ KNOWN_FAIL  := dv/tests/known_failures.txt
 .PHONY: all ci ci-test ci-coverage ci-formal ci-mutants lint test elab coverage formal mutants one synth eq gls pnr model format clean
 all: lint test elab
 
-# lint and elab first, then the four long checks side by side on one job
-# server. Each check prints its own summary, and every one runs to the end.
+# Every check side by side on one job server, the tests first. Each check
+# prints its own summary, and every one runs to the end.
 ci:
-	@$(MAKE) --no-print-directory lint elab
-	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=recurse ci-test ci-coverage \
-	  ci-formal ci-mutants
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=recurse ci-test lint elab \
+	  ci-coverage ci-formal ci-mutants
 
-ci-test ci-coverage ci-formal ci-mutants:
+ci-test ci-coverage:
 	@$(MAKE) --no-print-directory $(patsubst ci-%,%,$@)
+
+# The proofs and mutants yield to the tests, whose longest run sets the length
+# of a parallel run
+ci-formal ci-mutants:
+	@nice -n 10 $(MAKE) --no-print-directory $(patsubst ci-%,%,$@)
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on every shipped build

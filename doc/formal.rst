@@ -42,7 +42,7 @@ reach task when its trace is found within them.
 The last whole run of `make formal` took 11 minutes 19 seconds of wall
 time with FORMAL_JOBS=3 on the shared 8-core build machine (34 minutes of
 processor time) and ended with 16 passed, 0 failed and stream_prove as its
-one known failure. A proof is stopped after 1,500 s and then counts as
+one known failure. A proof is stopped after 2,500 s and then counts as
 failed. The run times in the table are from that run.
 
 .. list-table::

@@ -66,7 +66,7 @@ run_one() {
 
   rm -rf "$work"
   start=$(date +%s)
-  (cd "$here/$folder" && timeout --kill-after=30 1500 sby -f -d "$work" "$file" "$task") \
+  (cd "$here/$folder" && timeout --kill-after=30 2500 sby -f -d "$work" "$file" "$task") \
     > "$build/$name.log" 2>&1
   end=$(date +%s)
 

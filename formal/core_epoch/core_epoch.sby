@@ -28,7 +28,7 @@ reach_epoch: depth 21
 cover_fill: mode cover
 cover_fill: depth 20
 multiclock off
-timeout 1400
+timeout 2400
 
 [engines]
 epoch: abc bmc3
