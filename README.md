@@ -127,9 +127,10 @@ Test command: `make ci`
 | `make one TEST=name` | One test, for example `unit_stream`, `top_target3` or `fdw_smoke` |
 | `make fdw-lint`, `fdw-elab`, `fdw-test`, `fdw-coverage` | The engine's share of the targets above |
 
-`make ci` runs lint and elab, then test, coverage, formal and mutants side by
-side on one make job server (`JOBS`, the number of processors by default),
-with the longest tests started first. The tools of each step and their
+`make ci` runs lint, elab, test, coverage, formal and mutants side by side on
+one make job server (`JOBS`, the number of processors by default), with the
+longest tests started first and the proofs and mutants at a lower scheduling
+priority. The tools of each step and their
 versions are listed in tools/README.rst. Top-level tests run from a random
 two-state start of the design. A test that fails and is listed in
 dv/tests/known_failures.txt with its reason is reported but does not fail the
@@ -163,7 +164,7 @@ committed design. Targets are the customer's figures.
 | Output throughput | a beat in every ready cycle while a packet has waited 16 cycles (Interface Specification, section 3.3) | 0 lost cycles at 256, 512 and 1,024 bytes with tready low one cycle in three and one in 32 | `make test` (throughput) |
 | Tests | every test passes | 69 passed, 0 failed, no known failures: the router's 3 unit and 40 top-level tests, and the engine's 24 top-level tests, weight path unit test and accuracy test | `make test` |
 | Coverage | 90% of RTL lines and branches | 99.5% of lines (1,495 of 1,502) and 97.8% of branches (3,480 of 3,557), checkers and testbenches excluded, from every test but the full-length target1 and target4 runs | `make coverage` |
-| Formal | proofs at 2 ports, 4 streams, windows of 4, 8 slots | FORMAL_FIGURE | `make formal` |
+| Formal | proofs at 2 ports, 4 streams, windows of 4, 8 slots | 16 passed, 0 failed, 1 known failure (stream_prove, the k-induction of cpr_stream, undecided at its 400 s limit): free list unbounded (k-induction); core slot conservation bounded to 18 cycles, late and duplicate drops to 20, consecutive output to 27, epoch atomicity to 21 and across a move to 22, fill bound to 27, stream unit to 10; reach and cover runs show the first fill beat at the output, a header after a move and two consecutive headers of the watched stream inside the proved depths; two-beat payloads at the small build (Campobasso-PR Formal Proofs, section 2) | `make formal` |
 | Mutants | 30 one-line faults, at most 2 waived | 28 killed, 2 waived (M04 and M06, neither proven equivalent) | `make mutants` |
 | Clock, synthesis | 64 MHz at the slow corner | met by the synthesis estimate, 0.07 ns slack at 15.625 ns | `make synth` |
 | Size, synthesis | | 264,879 cells, 70,054 registers (64,115 of them behind 8,267 clock gates), 14.42 mm2 including 36 SRAM macros (32 x 1P_1024x64, 3 x 1P_1024x32, 1 x 2P_1024x16) | `make synth` |
