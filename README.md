@@ -138,13 +138,13 @@ run. The router's reference model uses NumPy for payload checksums when it is
 installed, and runs without it. The engine's reference model needs NumPy, and
 .ci/run installs it when it is missing.
 
-The duration of a full run from a clean clone was measured as below. The
-8-core run shared the machine with one other single-threaded job.
+The duration of a full run from a clean clone was measured as below, with
+the machine otherwise idle.
 
 | Machine | Command | Wall time |
 |---|---|---|
-| 8 cores | `.ci/run` (`make ci`, JOBS=8) | 17 minutes (exit 0, 86 minutes of processor time) |
-| 2 cores | `taskset -c 0,1 .ci/run` (`make ci`, JOBS=2) | 42 minutes (exit 0, 83 minutes of processor time) |
+| 8 cores | `.ci/run` (`make ci`, JOBS=8) | 29.5 minutes (exit 0) |
+| 2 cores | `taskset -c 0,1 .ci/run` (`make ci`, JOBS=2) | not measured for this version |
 
 ## Measured results
 
@@ -275,3 +275,4 @@ by a probe or by reasoning, with its reason.
 12. Mutants M42 and M43 are waived without a proof (dv/mutants/waivers.txt): M42 only changes the wait states of a table read, and M43 changes a reset value that is never read. M51 is proved equivalent by eqy (dv/mutants/equivalent.txt).
 13. The range flag of the weight path unit test is checked for presence only where packets are sent one at a time. In back-to-back runs only its absence without a range error is checked.
 14. The engine's testbench repeats parts of the router's bus models and stimulus reader (the sink's protocol checks, the source's pacing and the stimulus parser), and the engine's control unit repeats the router's register write merging, rather than sharing one module or function. The RAM wrapper also repeats one macro instance for each macro size.
+15. make ci took 29.5 minutes of its 30-minute budget on 8 cores. The longest run is target4, about 26 minutes with its compare, and core_move took 1,427 s at a lower priority. The 2-core duration against CI's 120-minute limit was not measured for this version.
