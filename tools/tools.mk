@@ -97,12 +97,13 @@ pnr_flow = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $(PNR_FLOW
 # $(call pnr_run,CONFIG,NETLIST,WORK,LOG,VARIABLES)
 # The netlist and the layout SDC are put in place of the flow's synthesis
 # results and marked as old (-o), so a second call goes on from the last stage
-# it finished. A change of netlist, SDC or layout settings starts afresh.
+# it finished. A change of netlist, SDC or layout settings starts afresh. A
+# configuration may include the config.mk beside it, which counts as a setting.
 pnr_run = res=$$($(call pnr_flow,$(1),$(3),$(5)) -s print-RESULTS_DIR print-SDC_FILE print-PDN_TCL > $(4) 2>&1 && \
             sed -n 's/^RESULTS_DIR: //p' $(4)); \
           sdc=$$(sed -n 's/^SDC_FILE: //p' $(4)); pdn=$$(sed -n 's/^PDN_TCL: //p' $(4)); \
           [[ -n "$$res" && -f "$$sdc" && -f "$$pdn" ]] || { echo "layout: no results folder, SDC or grid" >> $(4); exit 1; }; \
-          key=$$(cat $(2) $$sdc $(dir $(1))*.tcl $(1) <(echo "$(5)") | md5sum); \
+          key=$$(cat $(2) $$sdc $(dir $(1))*.tcl $(dir $(1))config.mk $(1) <(echo "$(5)") | md5sum); \
           if [[ "$$key" != "$$(cat $(3)/inputs.md5 2>/dev/null)" ]]; then \
             rm -rf $(3)/results $(3)/logs $(3)/reports $(3)/objects; mkdir -p $$res; \
             cp $(2) $$res/1_2_yosys.v; cp $$sdc $$res/1_2_yosys.sdc; echo "$$key" > $(3)/inputs.md5; fi; \
