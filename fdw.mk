@@ -1,5 +1,5 @@
 # =============================================================================
-# fdw.mk : weighting engine lint, elab, tests and coverage
+# fdw.mk : weighting engine checks, synthesis and sign-off
 # =============================================================================
 
 # Included at the top of the Makefile, so the defaults that target names use
@@ -130,3 +130,108 @@ synth-fdw:
 	  || { tail -40 $(FDW_SYN_DIR)/synth.log; exit 1; }
 	@grep -E '$(SYN_FIGURES)' $(FDW_SYN_DIR)/synth.log || { echo "synth-fdw: no figures in the log"; exit 1; }
 	$(PYTHON) scripts/netlist_units.py --top $(FDW_TOP) $(FDW_SYN_DIR)/$(FDW_TOP).v $(FDW_SYN_LIBS) | tee $(FDW_SYN_DIR)/units.txt
+
+# -----------------------------------------------------------------------------
+# Layout: synthesis, then placement and routing of the whole engine
+# -----------------------------------------------------------------------------
+FDW_PNR_VARS ?=
+FDW_PNR_DIR   = $(BUILD)/pnr/$(FDW_TOP)
+FDW_RESULTS   = $(FDW_PNR_DIR)/flow/results/ihp-sg13g2/$(FDW_TOP)/base
+
+.PHONY: pnr-fdw
+pnr-fdw: SYN_UNITS = $(FDW_SYN_UNITS)
+pnr-fdw:
+	@mkdir -p $(FDW_PNR_DIR)
+	$(call syn_run,$(FDW_RTL_F),$(FDW_TOP),syn/cpr_top.sdc,$(FDW_PNR_DIR)/$(FDW_TOP).v,$(FDW_PNR_DIR)/stat.txt,$(FDW_PNR_DIR)/synth.log,$(FDW_SYN_LIBS),$(SYN_LEF),-D CPR_SRAM_MACROS) \
+	  || { tail -40 $(FDW_PNR_DIR)/synth.log; exit 1; }
+	@grep -E '$(SYN_FIGURES)' $(FDW_PNR_DIR)/synth.log
+	$(call pnr_run,syn/cpr_fdw_config.mk,$(FDW_PNR_DIR)/$(FDW_TOP).v,$(FDW_PNR_DIR)/flow,$(FDW_PNR_DIR)/flow.log,DESIGN_NAME=$(FDW_TOP) $(FDW_PNR_VARS)) \
+	  || { tail -40 $(FDW_PNR_DIR)/flow.log; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(FDW_PNR_DIR)/flow
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the engine netlist from unknown values
+# -----------------------------------------------------------------------------
+# The testbench runs as make gls runs the router's, with the engine's known
+# check bound to the netlist top.
+FDW_GLS_TEST    ?= fdw_smoke
+FDW_GLS_NETLIST ?= $(FDW_PNR_DIR)/$(FDW_TOP).v
+FDW_GLS_DIR      = $(BUILD)/gls/$(FDW_GLS_TEST)
+FDW_GLS_MODELS   = $(PDK_CELLS)/verilog/sg13g2_stdcell.v $(PDK_CELLS)/verilog/sg13g2_udp.v \
+                   $(FDW_MACRO_MODELS)
+
+.PHONY: gls-fdw
+gls-fdw:
+	@[[ -f $(FDW_GLS_NETLIST) ]] || { echo "gls-fdw: no netlist $(FDW_GLS_NETLIST), run make pnr-fdw first"; exit 1; }
+	@d=$(FDW_GLS_DIR); rm -rf $$d; mkdir -p $$d; \
+	 sed '/^-f rtl\//d' $(FDW_TB_F) > $$d/tb.f; cat dv/gls/fdw_gls.f >> $$d/tb.f; \
+	 if [[ -f dv/tests/cases/$(FDW_GLS_TEST).stim ]]; then cp dv/tests/cases/$(FDW_GLS_TEST).stim $$d/test.stim; \
+	 else $(PYTHON) dv/model/cpr_fdw_stim.py $(FDW_GLS_TEST) --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
+	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $(FDW_GLS_TEST) no stimulus (see $$d/stim.log)" > $$d/result; \
+	 elif ! $(call sim_gls,$$d/tb.f,$(FDW_GLS_NETLIST),$(FDW_GLS_MODELS),FUNCTIONAL,tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log); then \
+	   echo "FAIL $(FDW_GLS_TEST) simulator exit (see $$d/sim.log)" > $$d/result; \
+	 else $(PYTHON) dv/model/cpr_fdw_compare.py $(FDW_GLS_TEST) --stim $$d/test.stim --log $$d/observed.log > $$d/compare.log 2>&1; \
+	   scripts/verdict.sh $(FDW_GLS_TEST) $$d/compare.log > $$d/result; fi; \
+	 grep -h 'cpr_known_check' $$d/sim.log; cat $$d/result; grep -q '^PASS' $$d/result
+
+# -----------------------------------------------------------------------------
+# Equivalence of the routed engine with its RTL
+# -----------------------------------------------------------------------------
+# The routed netlist is proved with the hints of the synthesis run that the
+# layout started from. FDW_EQ_NETLIST and FDW_EQ_HINTS select another
+# netlist, for example the synthesized one beside its hints.
+FDW_EQ_NETLIST ?= $(FDW_RESULTS)/6_final.v
+FDW_EQ_HINTS   ?= $(FDW_PNR_DIR)/hints
+FDW_EQ_DIR     ?= $(BUILD)/eq_fdw
+
+.PHONY: eq-fdw
+eq-fdw:
+	@[[ -f $(FDW_EQ_NETLIST) ]] || { echo "eq-fdw: no netlist $(FDW_EQ_NETLIST), run make pnr-fdw first"; exit 1; }
+	@[[ -d $(FDW_EQ_HINTS) ]] || { echo "eq-fdw: no hints $(FDW_EQ_HINTS)"; exit 1; }
+	@mkdir -p $(FDW_EQ_DIR)
+	$(call eq_ref,$(FDW_RTL_F),$(FDW_TOP),$(FDW_SYN_LIBS),-D CPR_SRAM_MACROS,$(FDW_EQ_DIR)/ref.v,$(FDW_EQ_DIR)/ref.log) \
+	  || { cat $(FDW_EQ_DIR)/ref.log; exit 1; }
+	$(call eq_run,$(FDW_EQ_DIR),$(FDW_EQ_DIR)/ref.v,$(FDW_EQ_NETLIST),$(FDW_EQ_HINTS),$(FDW_TOP),$(FDW_SYN_LIBS),$(FDW_EQ_DIR)/eq.log) \
+	  || { tail -30 $(FDW_EQ_DIR)/eq.log; echo "eq-fdw: failed"; exit 1; }
+	@echo "eq-fdw: passed"
+
+# -----------------------------------------------------------------------------
+# Power of the routed engine from simulated activity
+# -----------------------------------------------------------------------------
+# The routed netlist runs a window of the fdw_load stimulus and the same
+# window of an idle run, which is that stimulus without its packets. Cycle
+# timing follows make power.
+FDW_POWER_DIR        = $(BUILD)/power_fdw
+FDW_POWER_START     ?= 8000
+FDW_POWER_CYCLES    ?= 4096
+FDW_POWER_FROM_NS    = $(shell echo $$(( 2 * ($(FDW_POWER_START) + 33) )))
+FDW_POWER_FAST_LIBS  = $(PDK_CELLS)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib \
+                       $(foreach m,$(FDW_MACROS),$(PDK_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+FDW_POWER_UNITS     := cpr_fdw_ingress u_ingress/ cpr_fdw_tables u_tables/ cpr_fdw_phase u_phase/ \
+                       cpr_fdw_rotor u_rotor/ cpr_fdw_lanes u_lanes/ cpr_fdw_egress u_egress/ \
+                       cpr_fdw_ctrl u_ctrl/
+
+.PHONY: power-fdw
+power-fdw:
+	@for file in 6_final.v 6_final.odb 6_final.sdc 6_final.spef; do \
+	   [[ -f $(FDW_RESULTS)/$$file ]] || { echo "power-fdw: no $(FDW_RESULTS)/$$file, run make pnr-fdw first"; exit 1; }; done
+	@rm -rf $(FDW_POWER_DIR) && mkdir -p $(FDW_POWER_DIR)
+	@sed '/^-f rtl\//d' $(FDW_TB_F) > $(FDW_POWER_DIR)/tb.f; cat dv/gls/fdw_activity.f >> $(FDW_POWER_DIR)/tb.f
+	$(PYTHON) dv/model/cpr_fdw_stim.py fdw_load --out $(FDW_POWER_DIR)/load.stim > $(FDW_POWER_DIR)/stim.log 2>&1
+	grep -v ' pkt ' $(FDW_POWER_DIR)/load.stim > $(FDW_POWER_DIR)/idle.stim
+	@for window in load idle; do \
+	   d=$(FDW_POWER_DIR)/$$window; mkdir -p $$d; \
+	   $(call sim_activity,$(FDW_POWER_DIR)/tb.f,$(FDW_RESULTS)/6_final.v,$(FDW_GLS_MODELS),FUNCTIONAL,tb_fdw_top,$(SEED),+stim=$(FDW_POWER_DIR)/$$window.stim +log=$$d/observed.log +activity_start=$(FDW_POWER_START) +activity_cycles=$(FDW_POWER_CYCLES),$$d/sim.log,$$d/activity.saif,tb_fdw_top.u_dut,$(FDW_POWER_FROM_NS)) \
+	     || { tail -20 $$d/sim.log; echo "power-fdw: $$window simulation failed"; exit 1; }; \
+	   grep 'cpr_activity_window:' $$d/sim.log || { echo "power-fdw: $$window run ended before its window"; exit 1; }; \
+	   $(PYTHON) scripts/power_saif.py --scope tb_fdw_top/u_dut $$d/activity.saif $$d/activity.txt || exit 1; \
+	   POWER_ODB=$(FDW_RESULTS)/6_final.odb POWER_SDC=$(FDW_RESULTS)/6_final.sdc \
+	   POWER_SPEF=$(FDW_RESULTS)/6_final.spef POWER_ACTIVITY=$$d/activity.txt \
+	   POWER_REPORT=$$d/power.rpt POWER_UNITS="$(FDW_POWER_UNITS)" \
+	   SLOW_LIB_FILES="$(FDW_SYN_LIBS)" FAST_LIB_FILES="$(FDW_POWER_FAST_LIBS)" \
+	   $(call pnr_script,syn/cpr_power.tcl,$$d/power.log) \
+	     || { tail -20 $$d/power.log; echo "power-fdw: $$window analysis failed"; exit 1; }; \
+	   grep -h 'Activity set' $$d/power.log; \
+	 done
+	$(PYTHON) scripts/power_report.py $(FDW_POWER_DIR)/load/power.rpt $(FDW_POWER_DIR)/idle/power.rpt \
+	  --units $(filter cpr_%,$(FDW_POWER_UNITS))

@@ -11,7 +11,8 @@ foreach name {POWER_ODB POWER_SDC POWER_SPEF POWER_ACTIVITY POWER_REPORT
 
 # Units of the block, by the start of their instance names
 # Cells that the flow adds take the name of the unit they serve, and the
-# clock tree and the top level make up the rest.
+# clock tree and the top level make up the rest. POWER_UNITS replaces the
+# router's list for another block.
 set units {
   cpr_ingress  {u_core.g_port[0].u_ingress/ u_core.g_port[1].u_ingress/
                 u_core.g_port[2].u_ingress/ u_core.g_port[3].u_ingress/}
@@ -21,6 +22,9 @@ set units {
   cpr_egress   {u_core.g_port[0].u_egress/ u_core.g_port[1].u_egress/
                 u_core.g_port[2].u_egress/ u_core.g_port[3].u_egress/}
   cpr_ctrl     {u_core.u_ctrl/}
+}
+if {[info exists ::env(POWER_UNITS)] && $::env(POWER_UNITS) ne ""} {
+  set units $::env(POWER_UNITS)
 }
 
 # Design

@@ -1,0 +1,2 @@
+dv/gls/cpr_fdw_known_check.sv
+dv/gls/cpr_fdw_gls_bind.sv
