@@ -145,6 +145,8 @@ pnr-fdw:
 	$(call syn_run,$(FDW_RTL_F),$(FDW_TOP),syn/cpr_top.sdc,$(FDW_PNR_DIR)/$(FDW_TOP).v,$(FDW_PNR_DIR)/stat.txt,$(FDW_PNR_DIR)/synth.log,$(FDW_SYN_LIBS),$(SYN_LEF),-D CPR_SRAM_MACROS) \
 	  || { tail -40 $(FDW_PNR_DIR)/synth.log; exit 1; }
 	@grep -E '$(SYN_FIGURES)' $(FDW_PNR_DIR)/synth.log
+	@for macro in $$(grep -o 'RM_IHPSG13_[0-9]P_[0-9]*x[0-9]*_c[0-9]_bm_bist' $(FDW_PNR_DIR)/$(FDW_TOP).v | sort -u); do \
+	   grep -q "$$macro" syn/cpr_fdw_config.mk || { echo "pnr-fdw: $$macro is missing from the SRAM macros of the layout"; exit 1; }; done
 	$(call pnr_run,syn/cpr_fdw_config.mk,$(FDW_PNR_DIR)/$(FDW_TOP).v,$(FDW_PNR_DIR)/flow,$(FDW_PNR_DIR)/flow.log,DESIGN_NAME=$(FDW_TOP) $(FDW_PNR_VARS)) \
 	  || { tail -40 $(FDW_PNR_DIR)/flow.log; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(FDW_PNR_DIR)/flow
