@@ -55,7 +55,8 @@ EQ_WALL        ?= 3600
 # $(call eq_ref,FILELIST,TOP,LIBS,DEFINES,REFERENCE,LOG): the RTL as a reference
 eq_ref = $(SYN) ref --top $(2) $(foreach lib,$(3),--lib $(lib)) $(4) --findings $(5).findings \
          -o $(5) -f $(1) > $(6) 2>&1
-# $(call eq_run,WORK,REFERENCE,NETLIST,HINTS,TOP,LIBS,LOG): HINTS may be empty
+# $(call eq_run,WORK,REFERENCE,NETLIST,HINTS,TOP,LIBS,LOG[,GATES]): HINTS may be empty,
+# and GATES set to any word takes a gate netlist of library cells as the reference
 # eqcheck refuses links and inputs in the folder it runs in, so the inputs are
 # copied to WORK/in and it runs in the real path of WORK. Clock gates of the
 # netlist stand for the enables of the RTL (clock_gates: as_enables), and
@@ -71,7 +72,7 @@ eq_run = rm -rf $(1)/in $(1)/eqcheck.work.* && mkdir -p $(1)/in && \
            "liberty_files: [$(subst $(eq_space),$(eq_comma) ,$(foreach lib,$(6),'$(lib)'))]" \
            "mode: replace" \
            "golden_x: free" \
-           "coarse_cells: true" \
+           "coarse_cells: $(if $(8),false,true)" \
            "clock: ['clk']" \
            "clock_gates: as_enables" \
            $(if $(4),"hints: ['in/hints']") \
