@@ -179,22 +179,34 @@ gls-fdw:
 # -----------------------------------------------------------------------------
 # Equivalence of the routed engine with its RTL
 # -----------------------------------------------------------------------------
-# The routed netlist is proved with the hints of the synthesis run that the
-# layout started from. FDW_EQ_NETLIST and FDW_EQ_HINTS select another
-# netlist, for example the synthesized one beside its hints.
+# The proof runs in two steps: the synthesized netlist that the layout started
+# from against the RTL, with the hints of its run, and then the routed netlist
+# against that synthesized netlist. Each step shows that every power-up of
+# its netlist acts as one of its reference, so the two together show it for
+# the routed netlist and the RTL. A single step from the RTL to the routed
+# netlist had not finished after 40 minutes, where the two steps take about
+# two, because the repairs of the layout rebuild logic that the hints of the
+# synthesis run do not describe.
+FDW_EQ_SYNTH   ?= $(FDW_PNR_DIR)/$(FDW_TOP).v
+FDW_EQ_HINTS   ?= $(dir $(FDW_EQ_SYNTH))hints
 FDW_EQ_NETLIST ?= $(FDW_RESULTS)/6_final.v
-FDW_EQ_HINTS   ?= $(FDW_PNR_DIR)/hints
 FDW_EQ_DIR     ?= $(BUILD)/eq_fdw
 
 .PHONY: eq-fdw
 eq-fdw:
-	@[[ -f $(FDW_EQ_NETLIST) ]] || { echo "eq-fdw: no netlist $(FDW_EQ_NETLIST), run make pnr-fdw first"; exit 1; }
+	@for file in $(FDW_EQ_SYNTH) $(FDW_EQ_NETLIST); do \
+	   [[ -f $$file ]] || { echo "eq-fdw: no netlist $$file, run make pnr-fdw first"; exit 1; }; done
 	@[[ -d $(FDW_EQ_HINTS) ]] || { echo "eq-fdw: no hints $(FDW_EQ_HINTS)"; exit 1; }
-	@mkdir -p $(FDW_EQ_DIR)
+	@rm -rf $(FDW_EQ_DIR) && mkdir -p $(FDW_EQ_DIR)/rtl $(FDW_EQ_DIR)/layout
 	$(call eq_ref,$(FDW_RTL_F),$(FDW_TOP),$(FDW_SYN_LIBS),-D CPR_SRAM_MACROS,$(FDW_EQ_DIR)/ref.v,$(FDW_EQ_DIR)/ref.log) \
 	  || { cat $(FDW_EQ_DIR)/ref.log; exit 1; }
-	$(call eq_run,$(FDW_EQ_DIR),$(FDW_EQ_DIR)/ref.v,$(FDW_EQ_NETLIST),$(FDW_EQ_HINTS),$(FDW_TOP),$(FDW_SYN_LIBS),$(FDW_EQ_DIR)/eq.log) \
-	  || { tail -30 $(FDW_EQ_DIR)/eq.log; echo "eq-fdw: failed"; exit 1; }
+	$(call eq_run,$(FDW_EQ_DIR)/rtl,$(FDW_EQ_DIR)/ref.v,$(FDW_EQ_SYNTH),$(FDW_EQ_HINTS),$(FDW_TOP),$(FDW_SYN_LIBS),$(FDW_EQ_DIR)/rtl/eq.log) \
+	  || { tail -30 $(FDW_EQ_DIR)/rtl/eq.log; echo "eq-fdw: synthesized netlist differs from the RTL or is undecided"; exit 1; }
+	@echo "eq-fdw: synthesized netlist equal to the RTL"
+	cp $(FDW_EQ_SYNTH) $(FDW_EQ_DIR)/synth.v && cp $(FDW_EQ_DIR)/ref.v.boxes $(FDW_EQ_DIR)/synth.v.boxes
+	$(call eq_run,$(FDW_EQ_DIR)/layout,$(FDW_EQ_DIR)/synth.v,$(FDW_EQ_NETLIST),$(FDW_EQ_HINTS),$(FDW_TOP),$(FDW_SYN_LIBS),$(FDW_EQ_DIR)/layout/eq.log,gates) \
+	  || { tail -30 $(FDW_EQ_DIR)/layout/eq.log; echo "eq-fdw: routed netlist differs from the synthesized one or is undecided"; exit 1; }
+	@echo "eq-fdw: routed netlist equal to the synthesized netlist"
 	@echo "eq-fdw: passed"
 
 # -----------------------------------------------------------------------------
