@@ -31,7 +31,7 @@ UNIT_TESTS  := buffer stream remap_ctrl
 TOP_TESTS   := $(shell cat dv/tests/top_tests.txt 2>/dev/null | sed -e 's/#.*//' | xargs)
 KNOWN_FAIL  := dv/tests/known_failures.txt
 
-.PHONY: all ci ci-test ci-coverage ci-formal ci-mutants lint test elab coverage formal mutants one synth eq gls pnr model format clean
+.PHONY: all ci ci-test ci-coverage ci-formal ci-mutants lint test elab coverage formal mutants one release synth eq gls pnr model format clean
 all: lint test elab
 
 # Every check side by side on one job server, the tests first. Each check
@@ -83,12 +83,17 @@ elab:
 # -----------------------------------------------------------------------------
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/test/unit_$(t).result)
 # The longest runs start first, because they set the length of a parallel run
-LONG_TESTS   := target4 target1 review_r5_stall corner_stall target4_short
+LONG_TESTS   := review_r5_stall review_r5_stall_gaps corner_stall target4_short target1_short
 TOP_ORDER    := $(foreach t,$(LONG_TESTS),$(filter $(t),$(TOP_TESTS))) \
                 $(filter-out $(LONG_TESTS),$(TOP_TESTS))
 TOP_RESULTS  := $(foreach t,$(TOP_ORDER),$(BUILD)/test/top_$(t).result)
 # A call from make ci shares its job server, a call on its own takes JOBS
 SUB_JOBS      = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+# Wall-clock limit of one simulation, to stop a hung run. The longest test of
+# make test takes about 6 minutes on a loaded 2-core machine.
+TEST_WALL    ?= 1800
+# Exit status of timeout when the limit is reached
+WALL_EXIT    := 124
 
 test:
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
@@ -98,8 +103,9 @@ test:
 # A result file holds PASS or FAIL and the reason, and is always written.
 $(BUILD)/test/unit_%.result:
 	@mkdir -p $(BUILD)/test/unit_$*
-	@if $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),,$(BUILD)/test/unit_$*/sim.log); then \
-	   scripts/verdict.sh $* $(BUILD)/test/unit_$*/sim.log > $@; \
+	@status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),,$(BUILD)/test/unit_$*/sim.log) || status=$$?; \
+	 if (( status == 0 )); then scripts/verdict.sh $* $(BUILD)/test/unit_$*/sim.log > $@; \
+	 elif (( status == $(WALL_EXIT) )); then echo "FAIL $* wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $(BUILD)/test/unit_$*/sim.log; then \
 	   echo "FAIL $* build error (see $(BUILD)/test/unit_$*/sim.log)" > $@; \
 	 else echo "FAIL $* simulator exit (see $(BUILD)/test/unit_$*/sim.log)" > $@; fi
@@ -109,10 +115,11 @@ $(BUILD)/test/top_%.result:
 	@d=$(BUILD)/test/top_$*; mkdir -p $$d; \
 	 if [[ -f dv/tests/cases/$*.stim ]]; then cp dv/tests/cases/$*.stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_stim.py $* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
-	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $* no stimulus (see $$d/stim.log)" > $@; \
-	 elif ! $(call sim_run_random,dv/tb/tb.f,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,cpr_top); then \
-	   if grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL $* build error (see $$d/sim.log)" > $@; \
-	   else echo "FAIL $* simulator exit (see $$d/sim.log)" > $@; fi; \
+	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $* no stimulus (see $$d/stim.log)" > $@; exit 0; fi; \
+	 status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,dv/tb/tb.f,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,cpr_top) || status=$$?; \
+	 if (( status == $(WALL_EXIT) )); then echo "FAIL $* wall-clock limit of $(TEST_WALL) s reached" > $@; \
+	 elif (( status != 0 )) && grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL $* build error (see $$d/sim.log)" > $@; \
+	 elif (( status != 0 )); then echo "FAIL $* simulator exit (see $$d/sim.log)" > $@; \
 	 else $(PYTHON) dv/model/cpr_compare.py $* --stim $$d/test.stim --log $$d/observed.log > $$d/compare.log 2>&1; \
 	   scripts/verdict.sh $* $$d/compare.log > $@; fi
 	@cat $@
@@ -138,6 +145,22 @@ formal:
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+# -----------------------------------------------------------------------------
+# Release runs: full-length tests and proofs outside CI
+# -----------------------------------------------------------------------------
+# The full-length runs measure the README's target figures. CI runs shorter
+# forms of the same scenarios, and the longest proofs run only here.
+RELEASE_TESTS   := $(shell sed -e 's/#.*//' dv/tests/release_tests.txt 2>/dev/null | xargs)
+RELEASE_RESULTS := $(foreach t,$(RELEASE_TESTS),$(BUILD)/test/$(t).result)
+
+release: TEST_WALL = 5400
+release:
+	@mkdir -p $(BUILD)/test $(BUILD)/formal_release
+	@rm -f $(RELEASE_RESULTS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) TEST_WALL=$(TEST_WALL) $(RELEASE_RESULTS) || true
+	@status=0; scripts/summary.sh release $(KNOWN_FAIL) $(RELEASE_RESULTS) || status=1; \
+	 FORMAL_SET=release formal/run.sh $(BUILD)/formal_release || status=1; exit $$status
 
 # Run one test by name, for example make one TEST=unit_buffer
 one:

@@ -30,8 +30,6 @@ done
 obj="$build/top"
 verilator "${verilator_flags[@]}" -f dv/tb/tb.f --top-module tb_top -Mdir "$obj" \
   > "$build/top.build.log" 2>&1
-# The full-length target runs repeat the load of their short forms, which are kept
-long_runs=" target1 target4 "
 run_top() {
   local name=$1
   local dir="$build/top_$name"
@@ -45,7 +43,6 @@ run_top() {
     +verilator+rand+reset+2 > run.log 2>&1) || echo "coverage: top $name failed, see $dir/run.log"
 }
 for name in $(sed -e 's/#.*//' dv/tests/top_tests.txt | xargs); do
-  [[ "$long_runs" == *" $name "* ]] && continue
   run_top "$name" &
   while (( $(jobs -rp | wc -l) >= jobs )); do
     wait -n
