@@ -13,6 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from cpr_fdw_files import PAYLOAD_BEATS, StimulusError, parse_log, parse_stimulus  # noqa: E402
 from cpr_fdw_model import Engine, record_text  # noqa: E402
+from cpr_fdw_stim import COMMITS_SHORT, LOAD_SHORT_PACKETS  # noqa: E402
 
 CYCLE_HZ = 64e6
 
@@ -303,7 +304,7 @@ def target_latency(engine, matched, results):
                       f"cycles, above {LATENCY_CYCLES}")
 
 
-def target_load(engine, matched, results):
+def target_load(engine, matched, results, wanted=LOAD_PACKETS):
     taken = sorted(e.header_cycle for e in engine.expected)
     full = [e for e in engine.expected if PAYLOAD_BEATS[e.run & 3] == 32]
     exact = sum(1 for e in full if id(e) in matched and not matched[id(e)].cut
@@ -314,14 +315,13 @@ def target_load(engine, matched, results):
         cycles = (taken[-1] - taken[0]) / (len(taken) - 1)
         gbps = 33 * 256 * CYCLE_HZ / cycles / 1e9
     results.figure(f"load: {len(full)} packets of 1,024 bytes at {gbps:.3f} Gb/s, {exact} exact, "
-                   f"{lost} not sent, target {LOAD_PACKETS} at {LOAD_GBPS} Gb/s, all exact")
-    results.check(len(full) >= LOAD_PACKETS, f"load: {len(full)} packets taken, below "
-                  f"{LOAD_PACKETS}")
+                   f"{lost} not sent, target {wanted} at {LOAD_GBPS} Gb/s, all exact")
+    results.check(len(full) >= wanted, f"load: {len(full)} packets taken, below {wanted}")
     results.check(gbps >= LOAD_GBPS * 0.999, f"load: {gbps:.3f} Gb/s below {LOAD_GBPS}")
     results.check(lost == 0 and exact == len(full), f"load: {len(full) - exact} packets not exact")
 
 
-def target_commits(engine, matched, results):
+def target_commits(engine, matched, results, wanted=COMMITS):
     accepted = len(engine.commit_log)
     refused = sum(1 for e in engine.apb if e.record.write and e.record.address == 0x024
                   and e.record.error)
@@ -332,8 +332,8 @@ def target_commits(engine, matched, results):
     epochs = len({e.epoch for e in out})
     results.figure(f"commits: {accepted} accepted, {refused} refused, {epochs} epochs seen at "
                    f"the output, {stale} stale drops, {exact} of {len(out)} packets exact, "
-                   f"target {COMMITS} commits")
-    results.check(accepted >= COMMITS, f"commits: {accepted} commits, below {COMMITS}")
+                   f"target {wanted} commits")
+    results.check(accepted >= wanted, f"commits: {accepted} commits, below {wanted}")
     results.check(exact == len(out), f"commits: {len(out) - exact} packets not exact")
 
 
@@ -393,6 +393,8 @@ TARGETS = {
     "fdw_latency": [target_latency],
     "fdw_load": [target_load],
     "fdw_commits": [target_commits],
+    "fdw_load_short": [lambda e, m, r: target_load(e, m, r, LOAD_SHORT_PACKETS)],
+    "fdw_commits_short": [lambda e, m, r: target_commits(e, m, r, COMMITS_SHORT)],
     "fdw_commit_offsets": [cover_commit_offsets],
 }
 

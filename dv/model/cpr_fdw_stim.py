@@ -43,6 +43,10 @@ CLEAR_END = 1100
 # Copy-back and drain margins of the commit plan
 DONE_MARGIN = 400
 
+# Short forms of the load and commit runs
+LOAD_SHORT_PACKETS = 2000
+COMMITS_SHORT = 100
+
 
 def map_index(source, group):
     return (source << 6) | group
@@ -1266,6 +1270,8 @@ TESTS = {
     "fdw_reset_traffic": (test_reset_traffic, 119),
     "fdw_apb_rules": (test_apb_rules, 120),
     "fdw_commits": (test_commits, 121),
+    "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
+    "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }
 for _number in (1, 2, 3):
     TESTS[f"fdw_random_{_number}"] = (lambda stim, n=_number: test_random(stim, n), 200 + _number)
