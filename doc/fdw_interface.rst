@@ -95,8 +95,9 @@ s_axis_tlast     in         1      last beat of the packet
 s_axis_tready is a register output and never depends on m_axis_tready in the
 same cycle. While the output is ready it stays high, so the input takes one
 beat in every cycle, with two exceptions: the completion of a truncated
-packet (section 5.2) can hold tready low for up to P + 2 cycles, and tready
-falls when the output has been stalled long enough to fill the data FIFO.
+or stopped packet (sections 5.2 and 5.4) can hold tready low for up to
+P + 2 cycles, and tready falls when the output has been stalled long enough
+to fill the data FIFO.
 
 3.3 Packet output
 -----------------
@@ -115,7 +116,14 @@ m_axis_tlast     out        1      last payload beat
 
 tvalid, tdata, tkeep and tlast never depend on m_axis_tready in the same
 cycle. Once tvalid is high it stays high with the beat unchanged until the
-beat is taken. tvalid can be low between beats of one packet.
+beat is taken.
+
+A packet whose input beats came without gaps, header to tlast, leaves
+without gaps: from its header beat to its tlast beat, m_axis_tvalid stays
+high in every cycle that follows a cycle with m_axis_tready high. To keep
+this rule the header waits in the engine until the weight of the first
+payload beat is ready. A packet whose input had a gap can have tvalid low
+between its beats.
 
 3.4 APB4 slave
 --------------
@@ -238,6 +246,42 @@ sets the malformed cause. A packet whose lookup returns sequence error,
 stale or unmapped is dropped and counted once under that result. A dropped
 packet's beats are taken and discarded up to and including tlast, and
 framing faults of a dropped packet are not counted.
+
+5.4 Stopped input
+-----------------
+
+A packet is open from the edge at which its header is taken without tlast
+until the edge at which its tlast or its payload beat P - 1 is taken. An
+open packet waits in every cycle in which s_axis_tvalid is low and
+s_axis_tready is high. The wait count of the packet restarts at every beat
+taken and holds in cycles with tready low, so an output that stalls and
+fills the data FIFO never trips the limit.
+
+When the wait count reaches INPUT_STOP, the packet is stopped at the end of
+that waiting cycle. The engine then completes it as a truncated packet
+(section 5.2): the missing payload beats are sent as zero samples, the
+packet is counted once as malformed and sets the malformed cause, and it
+leaves. A stopped packet also sets the input stop cause (section 8.2). A
+stopped packet that is dropped (section 5.3) is completed and discarded, is
+not counted again, and still sets the input stop cause.
+
+The rest of the stopped packet, when it comes, is taken and discarded up to
+and including its next tlast. Its beats are not headers, are not counted in
+any counter and are not subject to the limit. Note that a source which
+starts a new packet after a stop without ending the stopped one loses that
+new packet as the tail.
+
+INPUT_STOP = 0 turns the limit off. The reset value of 256 cycles (4 us) is
+far above the gaps of a few cycles that a MAC's clock crossing makes, and
+below the hundreds of cycles of one slice, so a lost link holds a commit's
+swap for less than about one slice. A write of INPUT_STOP takes effect at
+the edge after it completes and does not restart the count of an open
+packet. If the count already equals or exceeds the new limit, the packet is
+stopped at the end of its next waiting cycle.
+
+A stopped packet's input is complete once its zero beats have entered the
+engine. For the locked registers (section 9.4) it stays held until the
+tlast of its discarded tail is taken, as an oversized packet does.
 
 6 Weights
 =========
@@ -461,10 +505,17 @@ written again.
 
 A packet stalled in the engine across a retirement keeps its epoch and copy.
 Its remaining model reads are made before the swap, because a packet is in
-flight until its last model read and the swap waits for it. The input must
-complete every packet that it starts, as a MAC does, because a packet whose
-input stops in mid-payload stays in flight and holds the swap until it ends
-or the engine is reset.
+flight until its last model read and the swap waits for it. A packet whose
+input stops in mid-payload holds the swap until the input stop limit
+completes it (section 5.4). With INPUT_STOP = 0 it holds the swap until its
+input ends or the engine is reset.
+
+The idle count runs while no commit is armed. A count that reached IDLE
+before a commit is armed retires that commit at the first edge after the
+arm at which d(B, H) <= 1 holds and no lookup restarts the count and no
+packet of epoch E is in flight. The commit done cause is set at the edge at
+which STATUS.busy clears, so a read that sees busy clear also sees the
+cause.
 
 7.5 Outcomes where requests meet
 --------------------------------
@@ -480,6 +531,9 @@ shadow read while a commit is in progress              pslverr
 active read during a copy-back                         completes, after wait states
 commit command while a commit is in progress           refused unless a re-base of an armed commit
 command or table write on the edge busy clears         refused, busy is taken before the edge
+read of the active copy across a swap                  data of the copy active when its RAM read
+                                                       was issued
+INPUT_STOP write while a packet is open                applies from the next edge, count kept
 RUN, LAYOUT, SHIFT or CHANNEL_STEP write while a       pslverr, nothing written
 commit is in progress or a packet is held
 locked write and a header taken on one edge            write accepted, the header uses the new value
@@ -508,7 +562,7 @@ i   Counter           Counts
 ==  ================  =========================================================
 0   packets in        headers taken at the input, every packet once
 1   packets out       packets whose last beat left the output
-2   malformed         packets dropped by header checks, or repaired
+2   malformed         packets dropped by header checks, or repaired or stopped
 3   sequence error    headers more than J ahead of H or K behind it
 4   unmapped          headers with an invalid entry or A0 + A > 256
 5   stale             headers before the retired boundary
@@ -527,7 +581,7 @@ counted as malformed and also leave, and packets with a range error leave.
 8.2 Interrupt
 -------------
 
-IRQ_STATUS holds nine sticky causes, set by the events below and cleared by
+IRQ_STATUS holds ten sticky causes, set by the events below and cleared by
 writing 1 to their bits. irq is high in the cycle after any cause is set with
 its IRQ_ENABLE bit set.
 
@@ -543,6 +597,7 @@ Bit  Cause           Set by
 6    stale           a stale header
 7    range error     a packet with a delay out of range
 8    saturation      a saturated sample
+9    input stop      a packet stopped by the input stop limit
 ===  ==============  ============================================
 
 9 Registers
@@ -570,8 +625,9 @@ Address  Name            Access          Reset        Fields
 0x028    STATUS          RO              0x00000000   section 9.2
 0x02C    HIGHEST         RO              0x00000000   H, 0 while unset
 0x030    BOUNDARY        RO              0x00000000   B of the armed or last commit
-0x040    IRQ_STATUS      RW1C            0x00000000   [8:0] causes
-0x044    IRQ_ENABLE      RW              0x00000000   [8:0] cause enables
+0x034    INPUT_STOP      RW              0x00000100   [15:0] input stop limit in cycles, 0 off
+0x040    IRQ_STATUS      RW1C            0x00000000   [9:0] causes
+0x044    IRQ_ENABLE      RW              0x00000000   [9:0] cause enables
 0x080    TABLE_INDEX     RW              0x00000000   [9:0] index, bit 16 model table
 0x084    TABLE_OP        WO, reads 0     0x00000000   [1:0] operation, section 9.3
 0x090    TABLE_DATA 0-5  RW              0x00000000   staging words, section 9.3
@@ -587,7 +643,8 @@ set.
 =======  ==========  ===============================================
 Bits     Name        Meaning
 =======  ==========  ===============================================
-0        busy        a commit is armed, retiring or copying back
+0        busy        a commit is armed, retiring or copying back, and
+                     clears at the edge that sets the commit done cause
 1        armed       a commit is armed and not retired
 2        h_valid     H is set
 3        cleared     the clear after reset has finished
@@ -618,6 +675,11 @@ An index above 255 for the model table is refused with pslverr. Operation 2
 completes at any time, after wait states while the copy-back or the weight
 path uses the active copy. Every write marks its entry as written since the
 previous commit.
+
+An operation 2 returns the entry of the copy that was active at the edge at
+which its RAM read was issued. When a swap falls in its wait states, this
+can be the copy that was active before the swap. An operation 2 started
+after the commit done cause is set always returns the new active copy.
 
 The staging words of each table are laid out as below. Words not listed
 read 0 after a read operation and are ignored by a write.
@@ -681,5 +743,6 @@ Item                                                   Figure
 input and output rate, back-to-back packets,           one beat per cycle
 output ready
 header beat in to header beat out, idle output         32 cycles or fewer
+output gaps in a packet whose input had none           none (section 3.3)
 copy-back after a swap                                 section 7.4
 =====================================================  =======================

@@ -54,6 +54,9 @@ package cpr_fdw_pkg;
   localparam int LAG_BITS = 16;
   localparam int JUMP_BITS = 24;
   localparam int IDLE_BITS = 24;
+  localparam int INPUT_STOP_BITS = 16;
+
+  typedef logic [INPUT_STOP_BITS-1:0] input_stop_t;
 
   // Quarter-wave table: 1,025 entries of round(2^17 sin(k pi / 2048))
   localparam int QUARTER_INDEX_BITS = 10;
@@ -212,6 +215,7 @@ package cpr_fdw_pkg;
   localparam logic [APB_ADDR_BITS-1:0] REG_STATUS = 12'h028;
   localparam logic [APB_ADDR_BITS-1:0] REG_HIGHEST = 12'h02C;
   localparam logic [APB_ADDR_BITS-1:0] REG_BOUNDARY = 12'h030;
+  localparam logic [APB_ADDR_BITS-1:0] REG_INPUT_STOP = 12'h034;
   localparam logic [APB_ADDR_BITS-1:0] REG_IRQ_STATUS = 12'h040;
   localparam logic [APB_ADDR_BITS-1:0] REG_IRQ_ENABLE = 12'h044;
   localparam logic [APB_ADDR_BITS-1:0] REG_TABLE_INDEX = 12'h080;
@@ -231,7 +235,8 @@ package cpr_fdw_pkg;
   localparam int CAUSE_STALE = 6;
   localparam int CAUSE_RANGE = 7;
   localparam int CAUSE_SATURATION = 8;
-  localparam int CAUSES = 9;
+  localparam int CAUSE_INPUT_STOP = 9;
+  localparam int CAUSES = 10;
 
   // Counters, word index from REG_COUNTER
   localparam int COUNT_PACKETS_IN = 0;

@@ -21,6 +21,7 @@
 #define FDW_STATUS              0x028u
 #define FDW_HIGHEST             0x02Cu
 #define FDW_BOUNDARY            0x030u
+#define FDW_INPUT_STOP          0x034u
 #define FDW_IRQ_STATUS          0x040u
 #define FDW_IRQ_ENABLE          0x044u
 #define FDW_TABLE_INDEX         0x080u
@@ -62,6 +63,7 @@
 #define FDW_LAG_MASK            0x0000FFFFu
 #define FDW_JUMP_MASK           0x00FFFFFFu
 #define FDW_IDLE_MASK           0x00FFFFFFu
+#define FDW_INPUT_STOP_MASK     0x0000FFFFu
 
 /* Range of LAG and JUMP, a write outside it is refused */
 #define FDW_LAG_MAX             0x00007FFFu
@@ -74,6 +76,7 @@
 #define FDW_LAG_RESET           0x00000010u
 #define FDW_JUMP_RESET          0x00000400u
 #define FDW_IDLE_RESET          0x00010000u
+#define FDW_INPUT_STOP_RESET    0x00000100u
 
 /* --------------------------------------------------------------------------
  * Command
@@ -105,7 +108,8 @@
 #define FDW_IRQ_STALE           0x00000040u
 #define FDW_IRQ_RANGE           0x00000080u
 #define FDW_IRQ_SATURATION      0x00000100u
-#define FDW_IRQ_ALL             0x000001FFu
+#define FDW_IRQ_INPUT_STOP      0x00000200u
+#define FDW_IRQ_ALL             0x000003FFu
 
 /* --------------------------------------------------------------------------
  * Counter indices
