@@ -249,6 +249,106 @@ def compare_inputs(engine, commands, packets, log, results):
 
 
 # -----------------------------------------------------------------------------
+# Rules of the ports checked in every test
+# -----------------------------------------------------------------------------
+def check_gap_free(engine, matched, log, results):
+    """A packet whose input had no cycle without a beat, header to tlast,
+    leaves with tvalid high after every cycle with tready high (Weighting
+    Engine Interface Specification, section 3.3)."""
+    checked = failed = 0
+    for expected in engine.expected:
+        record = matched.get(id(expected))
+        if (record is None or record.cut or expected.last_cycle < 0 or expected.stop
+                or expected.packet.index in log.waits):
+            continue
+        checked += 1
+        gaps = log.output_gaps.get(record.first, 0)
+        if gaps:
+            failed += 1
+        results.check(gaps == 0, f"{expected.packet.name()}: input without gaps, output header at "
+                      f"{record.first} with {gaps} cycles of tvalid low (section 3.3)", "gap-free")
+    results.figure(f"gap-free: {checked} packets with gap-free input, {failed} left with gaps")
+
+
+def check_input_holds(engine, log, results):
+    """With the output surely ready, s_axis_tready is low only while a
+    truncated or stopped packet completes, for at most P + 2 cycles
+    (section 3.2)."""
+    margin = 300
+    ends = []
+    for expected in engine.expected:
+        view = getattr(expected, "view", None)
+        if view is None or expected.last_cycle < 0:
+            continue
+        beats = view.words.shape[0]
+        if expected.stop:
+            ends.append((expected.stop[0], beats))
+        elif view.beats_sent < beats:
+            ends.append((expected.last_cycle, beats))
+    ends.sort()
+    starts = [start for start, _ in log.resets] + [0]
+    ready = engine.ready
+    checked = 0
+    longest = 0
+    for first, last in log.holds:
+        if any(0 <= first - start <= 4 for start in starts + [end for _, end in log.resets]):
+            continue
+        if ready.next_window(first - margin, last - first + margin) != first - margin:
+            continue
+        checked += 1
+        length = last - first + 1
+        longest = max(longest, length)
+        cause = [(end, beats) for end, beats in ends if end < first <= end + beats + 2]
+        results.check(bool(cause), f"s_axis_tready low from {first} to {last} with the output "
+                      "ready and no truncated or stopped packet before it (section 3.2)", "holds")
+        if cause:
+            end, beats = cause[-1]
+            results.check(last <= end + beats + 2 and length <= beats + 2,
+                          f"s_axis_tready low from {first} to {last} after a packet completed at "
+                          f"{end}, above P + 2 = {beats + 2} cycles (section 3.2)", "holds")
+    results.figure(f"input holds with the output ready: {checked}, longest {longest} cycles")
+
+
+def check_done_with_busy(engine, log, results):
+    """STATUS.busy clears on the edge that sets the commit done cause, so a
+    read that sees busy clear is followed by reads of the cause set, and a
+    read of the cause set by reads of busy clear (section 7.4)."""
+    since = None          # cycle of the last accepted commit command
+    busy_clear = None
+    cause_set = None
+    checked = 0
+    resets = [start for start, _ in log.resets]
+    for record in log.apb:
+        if any(since is not None and since < start <= record.cycle for start in resets):
+            since = busy_clear = cause_set = None
+        address = record.address & 0xFFC
+        if record.write and address == 0x024 and record.data & 1 and not record.error:
+            since, busy_clear, cause_set = record.cycle, None, None
+        elif record.write and address == 0x040 and record.data & 1:
+            since = busy_clear = cause_set = None
+        elif since is None or record.write or record.error:
+            continue
+        elif address == 0x028:
+            if not record.data & 1:
+                busy_clear = busy_clear or record.cycle
+            elif cause_set is not None:
+                checked += 1
+                results.fail(f"{record_text(record)}: busy set after the commit done cause was "
+                             f"read set at {cause_set} (section 7.4)", "done and busy")
+        elif address == 0x040:
+            if record.data & 1:
+                cause_set = cause_set or record.cycle
+            elif busy_clear is not None:
+                checked += 1
+                results.fail(f"{record_text(record)}: commit done cause clear after busy was "
+                             f"read clear at {busy_clear} (section 7.4)", "done and busy")
+            if record.data & 1 and busy_clear is not None:
+                checked += 1
+                results.check(True, "done after busy")
+    results.figure(f"done and busy: {checked} reads of the cause after busy was seen clear")
+
+
+# -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
 def bursts(engine):
@@ -440,6 +540,9 @@ def main():
     matched = compare_packets(engine, log, results)
     compare_apb(engine, results)
     compare_irq(engine, log, results)
+    check_gap_free(engine, matched, log, results)
+    check_input_holds(engine, log, results)
+    check_done_with_busy(engine, log, results)
     for target in TARGETS.get(arguments.name, []):
         target(engine, matched, results)
     cover_points(arguments.name, engine, log, results)

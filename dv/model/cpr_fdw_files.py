@@ -48,6 +48,7 @@ class Packet:
     err: str
     err_args: tuple
     header_keep: int
+    pause: tuple
     time: int
     run: int
     line: int
@@ -66,7 +67,7 @@ class Packet:
 
 
 ERR_ARITY = {"checksum": 0, "version": 0, "size": 0, "truncate": 1, "oversize": 1, "keep": 2}
-PACKET_KEYS = {"src", "grp", "seq", "seed", "flags", "amp", "err", "hkeep"}
+PACKET_KEYS = {"src", "grp", "seq", "seed", "flags", "amp", "err", "hkeep", "pause"}
 
 
 def parse_number(text):
@@ -123,7 +124,15 @@ def parse_packet(options, number):
     if header_keep is not None and not 0 <= header_keep <= 31:
         raise StimulusError(f"line {number}: hkeep= out of range")
     flags = parse_number(options["flags"]) & 0xFF if "flags" in options else None
-    return dict(source=parse_number(options["src"]) & 0xF, group=parse_number(options["grp"]) & 0x3F,
+    pause = None
+    if "pause" in options:
+        parts = options["pause"].split(":")
+        if len(parts) != 2:
+            raise StimulusError(f"line {number}: bad pause={options['pause']}")
+        pause = (parse_number(parts[0]), parse_number(parts[1]))
+        if pause[1] < 1:
+            raise StimulusError(f"line {number}: pause of no cycles")
+    return dict(pause=pause, source=parse_number(options["src"]) & 0xF, group=parse_number(options["grp"]) & 0x3F,
                 seq=parse_number(options["seq"]) & MASK32, seed=parse_number(options["seed"]) & MASK32,
                 flags=flags, amp=amp, err=err, err_args=err_args, header_keep=header_keep)
 
@@ -359,6 +368,9 @@ class ObservedLog:
     irq: list = field(default_factory=list)
     resets: list = field(default_factory=list)
     violations: list = field(default_factory=list)
+    waits: dict = field(default_factory=dict)      # packet: [(beats, first, last, kind)]
+    output_gaps: dict = field(default_factory=dict)
+    holds: list = field(default_factory=list)
     end: int = None
     unparsed: list = field(default_factory=list)
 
@@ -384,6 +396,13 @@ def parse_log(path):
                         raise ValueError("bad header or CRC")
                     log.outputs.append(OutputRecord(int(words[1]), int(words[2]), int(words[3]),
                                                     header, int(words[5], 16), number))
+                elif kind == "wait" and len(words) == 6 and words[5] in ("w", "g", "h"):
+                    index, beats, first, last = map(int, words[1:5])
+                    log.waits.setdefault(index, []).append((beats, first, last, words[5]))
+                elif kind == "outgap" and len(words) == 3:
+                    log.output_gaps[int(words[1])] = int(words[2])
+                elif kind == "hold" and len(words) == 3:
+                    log.holds.append((int(words[1]), int(words[2])))
                 elif kind == "payload" and len(words) in (2, 3):
                     payloads[int(words[1])] = bytes.fromhex(words[2] if len(words) == 3 else "")
                 elif kind == "apb" and len(words) == 6 and words[2] in ("W", "R"):
@@ -405,6 +424,8 @@ def parse_log(path):
         record.payload = payloads.pop(record.first, None)
     for first in payloads:
         log.unparsed.append((0, f"payload {first}", "no output packet at that cycle"))
+    for runs in log.waits.values():
+        runs.sort(key=lambda run: run[1])
     log.irq.sort()
     log.resets.sort()
     return log

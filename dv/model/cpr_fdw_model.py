@@ -2,6 +2,7 @@
 # cpr_fdw_model.py : weighting engine transaction-level reference model
 # =============================================================================
 
+import bisect
 import sys
 import zlib
 from collections import defaultdict
@@ -36,7 +37,7 @@ ID_VALUE = 0x46440100
 ADDR = {
     "ID": 0x000, "RUN": 0x004, "LAYOUT": 0x008, "SHIFT": 0x00C, "CHANNEL_STEP": 0x010,
     "LAG": 0x014, "JUMP": 0x018, "IDLE": 0x01C, "COMMIT_SEQ": 0x020, "COMMAND": 0x024,
-    "STATUS": 0x028, "HIGHEST": 0x02C, "BOUNDARY": 0x030, "IRQ_STATUS": 0x040,
+    "STATUS": 0x028, "HIGHEST": 0x02C, "BOUNDARY": 0x030, "INPUT_STOP": 0x034, "IRQ_STATUS": 0x040,
     "IRQ_ENABLE": 0x044, "TABLE_INDEX": 0x080, "TABLE_OP": 0x084,
 }
 TABLE_DATA = 0x090
@@ -51,17 +52,18 @@ for _index in range(10):
 
 RESET_VALUES = {"RUN": 0x0102, "LAYOUT": 0, "SHIFT": 0x11, "CHANNEL_STEP": 0, "LAG": 0x10,
                 "JUMP": 0x400, "IDLE": 0x10000, "COMMIT_SEQ": 0, "IRQ_ENABLE": 0,
-                "TABLE_INDEX": 0}
+                "TABLE_INDEX": 0, "INPUT_STOP": 0x100}
 WRITE_MASKS = {"RUN": 0xFF03, "LAYOUT": 0x0707, "SHIFT": 0x1F, "CHANNEL_STEP": MASK32,
                "LAG": 0xFFFF, "JUMP": 0xFFFFFF, "IDLE": 0xFFFFFF, "COMMIT_SEQ": MASK32,
-               "IRQ_ENABLE": 0x1FF, "TABLE_INDEX": 0x103FF}
+               "IRQ_ENABLE": 0x3FF, "TABLE_INDEX": 0x103FF, "INPUT_STOP": 0xFFFF}
 LOCKED = ("RUN", "LAYOUT", "SHIFT", "CHANNEL_STEP")
 LAG_MAX = 0x7FFF
 READ_ONLY = ("ID", "STATUS", "HIGHEST", "BOUNDARY")
 
 # Causes and counters
 CAUSE_DONE, CAUSE_REFUSED, CAUSE_LATE, CAUSE_MALFORMED, CAUSE_SEQUENCE, CAUSE_UNMAPPED, \
-    CAUSE_STALE, CAUSE_RANGE, CAUSE_SATURATION = range(9)
+    CAUSE_STALE, CAUSE_RANGE, CAUSE_SATURATION, CAUSE_STOP = range(10)
+CAUSES = 10
 C_IN, C_OUT, C_MALFORMED, C_SEQUENCE, C_UNMAPPED, C_STALE, C_RANGE, C_SATURATED, C_LATE, \
     C_REFUSED = range(10)
 
@@ -242,6 +244,8 @@ class Expected:
     alternatives: tuple = ()
     saturated: int = 0
     range_error: bool = False
+    input_end: int = None     # tlast, or the cycle at which the input stop limit ended it
+    stop: tuple = None        # (cycle, beats taken) when the limit stopped it
 
 
 @dataclass
@@ -286,7 +290,8 @@ class Engine:
         self.problems = []
         self.opens = []
         self.counters = [EventCounter() for _ in range(10)]
-        self.causes = [EventCounter() for _ in range(9)]
+        self.causes = [EventCounter() for _ in range(CAUSES)]
+        self.stops = {}
         self.signals = {}
         self.commit_log = []
         self.cover = defaultdict(int)
@@ -492,6 +497,16 @@ class Engine:
         expected.step = signed(self.registers["CHANNEL_STEP"], 32)
         view = engine_view(expected.packet, run)
         expected.view = view
+        stop = self.stops.get(expected.packet.index)
+        if stop is not None:
+            # Payload beats from the one that did not come are zero
+            stop_cycle, beats = stop
+            payload = beats - 1
+            if payload < view.words.shape[0]:
+                view.words[payload:] = 0
+                view.faulty = True
+                view.beats_sent = min(view.beats_sent, payload)
+            self.causes[CAUSE_STOP].add(stop_cycle, stop_cycle + 2)
         self.counters[C_IN].add(cycle, cycle)
         if not view.header_ok:
             expected.fate = "malformed"
@@ -616,7 +631,7 @@ class Engine:
         expected.saturated = saturated
         expected.range_error = range_error
         finish = expected.finish
-        self.counters[C_OUT].add(expected.last_cycle + 1, finish)
+        self.counters[C_OUT].add(expected.input_end + 1, finish)
         if view.faulty:
             self.counters[C_MALFORMED].add(cycle - 2, finish)
             self.causes[CAUSE_MALFORMED].add(cycle - 2, finish)
@@ -648,6 +663,9 @@ class Engine:
                             self.ready.earliest_high(expected.header_cycle + 1, beats))
             else:
                 leave = expected.last_cycle
+            # A stopped packet stays held until the tlast of its tail
+            leave = max(leave, expected.last_cycle)
+            end = max(end, expected.last_cycle) if expected.last_cycle >= 0 else end
             if leave >= cycle and expected.last_cycle >= 0:
                 sure = True
             if end >= cycle:
@@ -724,8 +742,8 @@ class Engine:
                 self.counters[int(name[7:])].clear(cycle)
             return
         if name == "IRQ_STATUS":
-            bits = data & strobe_mask(strobe) & 0x1FF
-            for bit in range(9):
+            bits = data & strobe_mask(strobe) & ((1 << CAUSES) - 1)
+            for bit in range(CAUSES):
                 if bits >> bit & 1:
                     self.causes[bit].clear(cycle)
             return
@@ -924,7 +942,7 @@ class Engine:
             fields = [(name, 0, 32, self.signals[name].allowed(cycle))]
         elif name == "IRQ_STATUS":
             fields = []
-            for bit in range(9):
+            for bit in range(CAUSES):
                 sure, maybe = self.causes[bit].set_at(cycle)
                 fields.append((f"cause {bit}", bit, 1, {1} if sure else ({0, 1} if maybe else {0})))
             fields.append(("unlisted bits", 0, 32, {0}))
@@ -972,23 +990,75 @@ class Engine:
                                      "completed")
         return pairs
 
+    # -------------------------------------------------------------------------
+    # Input stop limit
+    # -------------------------------------------------------------------------
+    def stop_limits(self, pairs):
+        """Edges at which INPUT_STOP changes: a write applies from the edge
+        after it completes, and a reset restores the reset value."""
+        changes = [(-INF, RESET_VALUES["INPUT_STOP"])]
+        value = RESET_VALUES["INPUT_STOP"]
+        events = [(start, 0, None) for start, _ in self.log.resets]
+        for record, command in pairs:
+            if record.write and not record.error and record.address & 0xFFC == ADDR["INPUT_STOP"]:
+                events.append((record.cycle, 1, command))
+        for cycle, _, command in sorted(events, key=lambda item: (item[0], item[1])):
+            if command is None:
+                value = RESET_VALUES["INPUT_STOP"]
+            else:
+                mask = strobe_mask(command.strobe)
+                value = ((value & ~mask) | (command.data & mask)) & WRITE_MASKS["INPUT_STOP"]
+            changes.append((cycle + 1, value))
+        return changes
+
+    def find_stops(self, takes, changes):
+        """Stop cycle and beats taken for every packet that the limit stops.
+        The wait count restarts at every beat taken, counts cycles with
+        tvalid low and tready high, and holds in cycles with tready low."""
+        starts = [edge for edge, _ in changes]
+        for index, header, last in takes:
+            runs = self.log.waits.get(index)
+            if not runs:
+                continue
+            payload = PAYLOAD_BEATS.get(self.packets[index].size_code, 32)
+            count, counted_beats = 0, None
+            for beats, first, final, kind in runs:
+                if beats > payload or index in self.stops:
+                    break
+                if beats != counted_beats:
+                    count, counted_beats = 0, beats
+                if kind != "w":
+                    continue
+                for cycle in range(first, final + 1):
+                    count += 1
+                    limit = changes[bisect.bisect_right(starts, cycle) - 1][1]
+                    if limit and count >= limit:
+                        self.stops[index] = (cycle, beats)
+                        break
+
     def run(self):
         takes = sorted((header, index, last) for index, (header, last) in self.log.inputs.items())
         for index in self.log.inputs:
             if index >= len(self.packets):
                 self.problems.append(f"input log names packet {index}, beyond the stimulus")
         takes = [(index, header, last) for header, index, last in takes if index < len(self.packets)]
-        finish = self.drain_bounds(takes)
+        pairs = self.match_apb()
+        self.find_stops(takes, self.stop_limits(pairs))
+        ends = {index: self.stops[index][0] if index in self.stops else last
+                for index, _, last in takes}
+        finish = self.drain_bounds([(index, header, ends[index]) for index, header, _ in takes])
         self.taken = []
         events = []
         for index, header, last in takes:
             expected = Expected(self.packets[index], header, last, finish=finish[index])
+            expected.input_end = ends[index]
+            expected.stop = self.stops.get(index)
             self.taken.append(expected)
             # A locked write on the edge of a header applies to it, a LAG,
             # JUMP or IDLE write or a command on the edge of a lookup does not
             events.append((header, 3, "header", expected))
             events.append((header + 2, 1, "lookup", expected))
-        for record, command in self.match_apb():
+        for record, command in pairs:
             expect = ApbExpect(record, command, {0})
             self.apb.append(expect)
             events.append((record.cycle, 2, "apb", expect))

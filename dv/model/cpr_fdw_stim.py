@@ -26,6 +26,7 @@ COMMAND      = 0x024
 STATUS       = 0x028
 HIGHEST      = 0x02C
 BOUNDARY     = 0x030
+INPUT_STOP   = 0x034
 IRQ_STATUS   = 0x040
 IRQ_ENABLE   = 0x044
 TABLE_INDEX  = 0x080
@@ -1180,6 +1181,169 @@ def test_commits(stim, commits=1000):
     stim.final_reads(time + duration + 3000)
 
 
+def test_input_stop(stim):
+    """Pauses before a payload beat against the input stop limit: short of
+    it, past it with a late tail, and with the limit changed or turned off
+    while the packet is open."""
+    sources = [(2, 7), (5, 1)]
+    seq = 0x3000
+    time = standard_setup(stim, run=0x0102, layout=0x0102, sources=sources[:1], seq=seq, idle=0)
+    stim.write(IRQ_ENABLE, 0x3FF, time)
+    stim.read(INPUT_STOP)
+    stim.pace(time, "full")
+    spacing = 3000
+    time = stim.apb_time + 50
+    plan = [
+        ("reset value, no pause", None, None),
+        ("one cycle short of the limit", "10:255", None),
+        ("exactly the limit", "10:256", None),
+        ("tail long after the limit", "10:900", None),
+        ("stop right after the header", "0:700", None),
+        ("limit lowered below the count", "5:400", (150, 100)),
+        ("limit raised while open", "20:500", (100, 1000)),
+        ("limit off", "3:1500", (None, 0)),
+        ("limit back to its reset value", None, (None, 0x100)),
+        ("limit of one cycle", "30:2", (None, 1)),
+        ("dropped while stopped", "12:600", (None, 0x100)),
+    ]
+    for number, (label, pause, write) in enumerate(plan):
+        stim.comment(label)
+        if write is not None:
+            offset, value = write
+            moment = time + offset if offset is not None else time - 200
+            stim.write(INPUT_STOP, value, moment)
+            stim.read(INPUT_STOP)
+        source, group = sources[1] if label.startswith("dropped") else sources[0]
+        stim.packet(time, source, group, seq + number, amp=14, pause=pause)
+        stim.packet(time + 5, sources[0][0], sources[0][1], seq + number, amp=14)
+        time += spacing
+        stim.read(COUNTER + 4 * 2, time - 100)
+        stim.read(IRQ_STATUS)
+        stim.write(IRQ_STATUS, 0x3FF)
+    stim.final_reads(time + 500)
+
+
+def test_stop_commit(stim):
+    """A packet stopped in mid-payload across an armed commit: the swap waits
+    for the stop, the idle rule then retires the commit, and the tail comes
+    after the copy-back. busy is polled and each poll is followed by a read
+    of the commit done cause."""
+    rng = stim.rng
+    seq = 0x5000
+    time = standard_setup(stim, run=0x0101, layout=0x0101, sources=[(1, 1)], seq=seq, idle=48,
+                          lag=4)
+    stim.write(IRQ_ENABLE, 0x3FF, time)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    for round_index, (limit, pause) in enumerate(((0x100, 1600), (400, 2500), (60, 900))):
+        stim.write(INPUT_STOP, limit, time)
+        for antenna in range(2):
+            stim.write_model(antenna, *random_model(rng, seq, 1 << 8))
+        time = stim.apb_time + 20
+        stim.packet(time, 1, 1, seq, amp=13)
+        stim.packet(time + 30, 1, 1, seq + 1, amp=13, pause=f"{4 + round_index}:{pause}")
+        # Armed while the packet of the old epoch waits for its next beat
+        stim.commit(seq + 2, time + 80)
+        poll = time + 100
+        while poll < time + 60 + pause + 400:
+            stim.read(STATUS, poll)
+            stim.read(IRQ_STATUS)
+            poll += 37
+        stim.read_entry(1, model=True, active=True)
+        time += pause + 600
+        stim.packet(time, 1, 1, seq + 2, amp=13)
+        stim.packet(time + 20, 1, 1, seq + 3, amp=13)
+        stim.write(IRQ_STATUS, 0x3FF, time + 200)
+        time += 400
+        seq += 4
+    stim.final_reads(time + 200)
+
+
+def test_idle_arm(stim):
+    """Commits armed after the idle count has reached IDLE retire at the
+    first edge after the arm, and busy is polled around the swap."""
+    rng = stim.rng
+    seq = 0x7100
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(0, 9)], seq=seq, idle=30,
+                          lag=8)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    for round_index in range(6):
+        stim.packet(time, 0, 9, seq, amp=12)
+        stim.packet(time + 12, 0, 9, seq + 1, amp=12)
+        for antenna in range(2):
+            stim.write_model(antenna, *random_model(rng, seq, 1 << 8), time=time + 10)
+        # Quiet for far longer than IDLE, then arm at H + 1
+        arm = time + 200 + 7 * round_index
+        stim.commit(seq + 2, arm)
+        poll = stim.apb_time
+        for _ in range(12):
+            stim.read(STATUS, poll)
+            stim.read(IRQ_STATUS)
+            poll = 0
+        stim.write(IRQ_STATUS, 0x1)
+        time = stim.apb_time + 100
+        stim.packet(time, 0, 9, seq + 2, amp=12)
+        time += 150
+        seq += 3
+    stim.final_reads(time + 200)
+
+
+def test_read_swap(stim):
+    """Table reads of the active copy issued while a commit swaps, from just
+    before the swap until after the commit is done."""
+    rng = stim.rng
+    seq = 0x9000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(4, 4)], seq=seq, idle=0,
+                          lag=0)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    for round_index in range(12):
+        for antenna in range(2):
+            stim.write_model(antenna, *random_model(rng, seq, 1 << 8), time=time)
+        stim.write_map(map_index(4, 4), 1, 0, random_frequency(rng))
+        stim.commit(seq + 1)
+        time = stim.apb_time + 20
+        stim.packet(time, 4, 4, seq, amp=12)
+        # The lookup of this header retires the commit at LAG 0
+        stim.packet(time + 10, 4, 4, seq + 1, amp=12)
+        stim.read_entry(round_index % 2, model=True, active=True, time=time + 4 + round_index)
+        stim.read_entry(map_index(4, 4), active=True)
+        stim.read(STATUS)
+        stim.read(IRQ_STATUS)
+        stim.write(IRQ_STATUS, 0x1)
+        time = stim.apb_time + 200
+        seq += 2
+    stim.final_reads(time + 200)
+
+
+def test_gap_free(stim):
+    """Back-to-back bursts of every size and legal layout with the output
+    ready and no input gaps."""
+    rng = stim.rng
+    time = configure(stim, layout=0, idle=64)
+    maps = {map_index(6, 2): (1, 0, random_frequency(rng))}
+    models = {a: random_model(rng, 0x6000, 1 << 10) for a in range(32)}
+    program(stim, maps, models)
+    time = first_commit(stim, 0x6000)
+    seq = 0x6000
+    stim.pace(time, "full")
+    for size in (0, 1, 2):
+        for log_antennas in range(0, size + 4):
+            for log_channels in range(0, size + 4 - log_antennas):
+                if log_antennas > 5:
+                    continue
+                stim.write(RUN, 0x0100 | size, time)
+                stim.write(LAYOUT, (log_channels << 8) | log_antennas)
+                time = stim.apb_time + 10
+                for k in range(4):
+                    stim.packet(time, 6, 2, seq, amp=rng.choice((12, 16)),
+                                flags=rng.getrandbits(8))
+                    seq += 1
+                time += 4 * (BEATS[size] + 1) + 120
+    stim.final_reads(time + 200)
+
+
 def legal_layout(rng, size):
     p = size + 3
     log_antennas = rng.randrange(0, min(p, 5) + 1)
@@ -1270,6 +1434,11 @@ TESTS = {
     "fdw_reset_traffic": (test_reset_traffic, 119),
     "fdw_apb_rules": (test_apb_rules, 120),
     "fdw_commits": (test_commits, 121),
+    "fdw_input_stop": (test_input_stop, 124),
+    "fdw_stop_commit": (test_stop_commit, 125),
+    "fdw_idle_arm": (test_idle_arm, 126),
+    "fdw_read_swap": (test_read_swap, 127),
+    "fdw_gap_free": (test_gap_free, 128),
     "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
     "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }

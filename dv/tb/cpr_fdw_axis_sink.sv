@@ -48,6 +48,8 @@ module cpr_fdw_axis_sink
   int           expected_beats;
   logic  [31:0] crc;
   string        payload_text;
+  int           gaps;
+  bit           last_ready;
   logic  [31:0] random_state;
   int           pattern_phase;
   logic         ready_final;
@@ -69,6 +71,8 @@ module cpr_fdw_axis_sink
     expected_beats   = 0;
     crc              = '0;
     payload_text     = "";
+    gaps             = 0;
+    last_ready       = 0;
     random_state     = 32'h1;
     pattern_phase    = 0;
     ready_final      = 1'b0;
@@ -91,6 +95,7 @@ module cpr_fdw_axis_sink
     log_line($sformatf(
              "out %0d %0d %0d %s %08h", first_cycle, last_cycle, beats, header_hex(header), ~crc));
     if (dump) log_line($sformatf("payload %0d %s", first_cycle, payload_text));
+    if (gaps != 0 && last_cycle >= 0) log_line($sformatf("outgap %0d %0d", first_cycle, gaps));
     in_packet = 0;
   endfunction
 
@@ -127,6 +132,9 @@ module cpr_fdw_axis_sink
         violation(cycle, "m_axis beat changed while stalled");
       end
 
+      // A gap is a cycle without tvalid after a cycle with tready high
+      if (in_packet && last_ready && tvalid !== 1'b1) gaps++;
+
       moved = (tvalid === 1'b1) && (tready === 1'b1);
       if (moved) begin
         if (tkeep !== '1) violation(cycle, $sformatf("m_axis_tkeep %08h", tkeep));
@@ -140,6 +148,7 @@ module cpr_fdw_axis_sink
           beats        = 1;
           crc          = '1;
           payload_text = "";
+          gaps         = 0;
           if (!header_checksum_ok(tdata)) begin
             violation(cycle, $sformatf("output header checksum sum %04h", header_sum(tdata)));
           end
@@ -167,6 +176,7 @@ module cpr_fdw_axis_sink
         end
       end
 
+      last_ready   = (tready === 1'b1);
       stalled      = (tvalid === 1'b1) && (tready !== 1'b1);
       stalled_data = tdata;
       stalled_keep = tkeep;

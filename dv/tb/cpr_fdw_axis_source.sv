@@ -38,6 +38,11 @@ module cpr_fdw_axis_source
   int                 header_cycle;
   int                 credit;
   logic        [31:0] gap_state;
+  int                 pause_left;
+  string              wait_kind;
+  int                 wait_beats;
+  int                 wait_first;
+  int                 wait_last;
 
   initial begin
     next_cmd     = 0;
@@ -47,6 +52,11 @@ module cpr_fdw_axis_source
     header_cycle = -1;
     credit       = 0;
     gap_state    = 32'h1;
+    pause_left   = 0;
+    wait_kind    = "";
+    wait_beats   = 0;
+    wait_first   = 0;
+    wait_last    = 0;
     packets_sent = 0;
     tvalid       = 1'b0;
     tdata        = '0;
@@ -87,6 +97,29 @@ module cpr_fdw_axis_source
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cycles of an open packet without a beat taken, logged as runs
+  // ---------------------------------------------------------------------------
+  // Kind w is tvalid low with tready high, g both low, h tvalid high with
+  // tready low
+  function automatic void flush_wait();
+    if (wait_kind != "") begin
+      log_line($sformatf("wait %0d %0d %0d %0d %s", cmd.index, wait_beats, wait_first, wait_last,
+                         wait_kind));
+    end
+    wait_kind = "";
+  endfunction
+
+  function automatic void note_wait(string kind);
+    if (wait_kind != kind || wait_beats != beat || wait_last != cycle - 1) begin
+      flush_wait();
+      wait_kind  = kind;
+      wait_beats = beat;
+      wait_first = cycle;
+    end
+    wait_last = cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // One edge: take the handshake, then drive the next cycle
   // ---------------------------------------------------------------------------
   /* verilator lint_off BLKSEQ */  // model state updates in order within one edge
@@ -106,22 +139,33 @@ module cpr_fdw_axis_source
       gap = (gap_state % 100) < 32'(gap_percent);
     end
 
+    if (active && beat > 0 && !moved) begin
+      if (tvalid !== 1'b1) note_wait((tready === 1'b1) ? "w" : "g");
+      else note_wait("h");
+    end
+
     if (moved) begin
       if (pace_rate != 0) credit = credit - PACE_BEAT_COST;
       if (beat == 0) header_cycle = cycle;
       if (beat == total_beats - 1) begin
+        flush_wait();
         log_line($sformatf("in %0d %0d %0d", cmd.index, header_cycle, cycle));
         packets_sent <= packets_sent + 1;
         active = 0;
       end else begin
         beat++;
+        if (beat == cmd.pause_beat + 1) pause_left = cmd.pause_cycles;
       end
     end
 
     // Reset drops the packet on the wire and every queued packet
     if (reset_begin_next) begin
-      if (active && beat > 0) log_line($sformatf("in %0d %0d -1", cmd.index, header_cycle));
-      active = 0;
+      if (active && beat > 0) begin
+        flush_wait();
+        log_line($sformatf("in %0d %0d -1", cmd.index, header_cycle));
+      end
+      active     = 0;
+      pause_left = 0;
       while (next_cmd < packet_cmds.size() && packet_cmds[next_cmd].start <= cycle) next_cmd++;
       credit = 0;
     end
@@ -141,11 +185,15 @@ module cpr_fdw_axis_source
     end
 
     // A beat after the header may be held back for a gap, once the beat
-    // before it has been taken or while a gap runs
+    // before it has been taken or while a gap runs. A pause holds it back
+    // for a fixed number of cycles.
     if (active) begin
       if (start_next) drive_beat();
       else if (moved || tvalid !== 1'b1) begin
-        if (gap) drive_gap();
+        if (pause_left > 0) begin
+          pause_left--;
+          drive_gap();
+        end else if (gap) drive_gap();
         else drive_beat();
       end
     end else begin

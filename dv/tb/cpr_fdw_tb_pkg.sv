@@ -60,6 +60,8 @@ package cpr_fdw_tb_pkg;
     int          err_arg;
     logic [31:0] keep_mask;
     int          header_keep;
+    int          pause_beat;
+    int          pause_cycles;
     logic [1:0]  size;
     logic [7:0]  version;
   } packet_cmd_t;
@@ -165,6 +167,8 @@ package cpr_fdw_tb_pkg;
     cmd.err_arg     = 0;
     cmd.keep_mask   = '0;
     cmd.header_keep = -1;
+    cmd.pause_beat  = -1;
+    cmd.pause_cycles = 0;
     cmd.size        = size;
     cmd.version     = version;
     seen            = '0;
@@ -195,6 +199,13 @@ package cpr_fdw_tb_pkg;
           if (cmd.amplitude == 0) fail("amp=0");
         end
         "hkeep": cmd.header_keep = int'(number(value, 0, 31));
+        "pause": begin
+          fields(value, parts);
+          if (parts.size() != 2) fail($sformatf("'%s' needs pause=K:N", value));
+          cmd.pause_beat   = int'(number(parts[0], 0, 1024));
+          cmd.pause_cycles = int'(number(parts[1], 0, 1_000_000));
+          if (cmd.pause_cycles == 0) fail("pause of no cycles");
+        end
         "err": begin
           fields(value, parts);
           case (parts[0])
@@ -229,6 +240,9 @@ package cpr_fdw_tb_pkg;
            ));
     end
     if (cmd.err == ERR_OVERSIZE && cmd.err_arg == 0) fail("oversize:0");
+    if (cmd.pause_beat >= payload) begin
+      fail($sformatf("pause:%0d is past the payload of %0d beats", cmd.pause_beat, payload));
+    end
     if (cmd.err == ERR_KEEP && cmd.err_arg >= payload) begin
       fail($sformatf("keep:%0d is past the payload of %0d beats", cmd.err_arg, payload));
     end

@@ -285,6 +285,22 @@ module tb_fdw_top;
   end
 
   // ---------------------------------------------------------------------------
+  // Input tready low outside reset, logged as runs
+  // ---------------------------------------------------------------------------
+  int hold_first;
+
+  initial hold_first = -1;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && s_tready !== 1'b1) begin
+      if (hold_first < 0) hold_first <= cycle;
+    end else if (hold_first >= 0) begin
+      if (rst_n === 1'b1) log_line($sformatf("hold %0d %0d", hold_first, cycle - 1));
+      hold_first <= -1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Watchdog, drain and finish
   // ---------------------------------------------------------------------------
   int stall_count;
