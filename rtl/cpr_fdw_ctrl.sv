@@ -19,6 +19,7 @@ module cpr_fdw_ctrl
     output logic                                        pslverr,
     output logic                                        irq,
     output config_t                                     cfg,
+    output input_stop_t                                 input_stop_limit,
            cpr_fdw_table_if.control                     table_bus,
     input  logic                                        packet_in,
     input  logic                                        packet_out,
@@ -28,6 +29,7 @@ module cpr_fdw_ctrl
     input  logic                                        stale,
     input  logic                                        range_error,
     input  logic                    [              3:0] saturated,
+    input  logic                                        input_stop,
     input  logic                                        engine_idle
 );
 
@@ -43,6 +45,7 @@ module cpr_fdw_ctrl
   localparam logic [LAG_BITS-1:0] LAG_RESET = 16'h0010;
   localparam logic [JUMP_BITS-1:0] JUMP_RESET = 24'h00_0400;
   localparam logic [IDLE_BITS-1:0] IDLE_RESET = 24'h01_0000;
+  localparam logic [INPUT_STOP_BITS-1:0] INPUT_STOP_RESET = 16'h0100;
   localparam logic [LAG_BITS-1:0] LAG_MAX = 16'h7FFF;
   localparam logic [JUMP_BITS-1:0] JUMP_MIN = 24'h00_0001;
 
@@ -58,6 +61,7 @@ module cpr_fdw_ctrl
   logic          [       LAG_BITS-1:0] lag_q;
   logic          [      JUMP_BITS-1:0] jump_q;
   logic          [      IDLE_BITS-1:0] idle_q;
+  input_stop_t                         input_stop_q;
   seq_t                                commit_seq_q;
   logic          [         CAUSES-1:0] irq_status_q;
   logic          [         CAUSES-1:0] irq_enable_q;
@@ -114,9 +118,19 @@ module cpr_fdw_ctrl
   logic        register_known;
   logic        register_read_only;
 
+  // A commit stays busy through the cycle of its done pulse, so that busy
+  // clears at the edge that sets the commit done cause. Commands and shadow
+  // accesses of that cycle are refused here, as the tables would refuse them
+  // one cycle earlier.
+  logic        commit_closing;
+  logic        commit_busy;
+
+  assign commit_closing = table_bus.commit_done;
+  assign commit_busy    = table_bus.commit_busy || commit_closing;
+
   always_comb begin
     status_value        = '0;
-    status_value[0]     = table_bus.commit_busy;
+    status_value[0]     = commit_busy;
     status_value[1]     = table_bus.commit_armed;
     status_value[2]     = table_bus.highest_valid;
     status_value[3]     = table_bus.cleared;
@@ -154,6 +168,7 @@ module cpr_fdw_ctrl
         REG_LAG:          register_value = {16'd0, lag_q};
         REG_JUMP:         register_value = {8'd0, jump_q};
         REG_IDLE:         register_value = {8'd0, idle_q};
+        REG_INPUT_STOP:   register_value = 32'(input_stop_q);
         REG_COMMIT_SEQ:   register_value = commit_seq_q;
         REG_COMMAND:      register_value = '0;
         REG_STATUS: begin
@@ -168,8 +183,8 @@ module cpr_fdw_ctrl
           register_value     = table_bus.boundary;
           register_read_only = 1'b1;
         end
-        REG_IRQ_STATUS:   register_value = {23'd0, irq_status_q};
-        REG_IRQ_ENABLE:   register_value = {23'd0, irq_enable_q};
+        REG_IRQ_STATUS:   register_value = 32'(irq_status_q);
+        REG_IRQ_ENABLE:   register_value = 32'(irq_enable_q);
         REG_TABLE_INDEX: begin
           register_value[MAP_INDEX_BITS-1:0]    = table_index_q;
           register_value[TABLE_INDEX_MODEL_BIT] = table_model_q;
@@ -191,7 +206,7 @@ module cpr_fdw_ctrl
   logic        write_refused;
 
   assign merged = (register_value & ~write_mask) | (pwdata & write_mask);
-  assign locked_open = !table_bus.commit_busy && engine_idle;
+  assign locked_open = !commit_busy && engine_idle;
 
   // log2 A + log2 C must stay within log2 P
   assign layout_with_run = 4'(antennas_log2_q) + 4'(channels_log2_q);
@@ -239,6 +254,7 @@ module cpr_fdw_ctrl
       lag_q           <= LAG_RESET;
       jump_q          <= JUMP_RESET;
       idle_q          <= IDLE_RESET;
+      input_stop_q    <= INPUT_STOP_RESET;
       commit_seq_q    <= '0;
       irq_enable_q    <= '0;
       table_index_q   <= '0;
@@ -258,6 +274,7 @@ module cpr_fdw_ctrl
         REG_LAG:          lag_q <= merged[LAG_BITS-1:0];
         REG_JUMP:         jump_q <= merged[JUMP_BITS-1:0];
         REG_IDLE:         idle_q <= merged[IDLE_BITS-1:0];
+        REG_INPUT_STOP:   input_stop_q <= merged[INPUT_STOP_BITS-1:0];
         REG_COMMIT_SEQ:   commit_seq_q <= merged;
         REG_IRQ_ENABLE:   irq_enable_q <= merged[CAUSES-1:0];
         REG_TABLE_INDEX: begin
@@ -281,32 +298,36 @@ module cpr_fdw_ctrl
           idle: idle_q
       };
 
+  assign input_stop_limit = input_stop_q;
+
   // ---------------------------------------------------------------------------
   // Commit command
   // ---------------------------------------------------------------------------
   // A command waits for the clear, then takes effect at its completing edge
   logic command_write;
   logic command_ready;
+  logic command_commit;
   logic command_refused;
   logic command_late;
 
   assign command_write = access_phase && pwrite && is_command && full_strobe;
   assign command_ready = command_write && table_bus.cleared;
+  assign command_commit = command_ready && pwdata[COMMAND_COMMIT_BIT];
 
-  assign table_bus.command_valid = command_ready && pwdata[COMMAND_COMMIT_BIT];
+  assign table_bus.command_valid = command_commit && !commit_closing;
   assign table_bus.command_rebase = pwdata[COMMAND_REBASE_BIT];
   assign table_bus.command_seq = commit_seq_q;
 
-  assign command_refused = table_bus.command_valid && table_bus.command_refused;
+  assign command_refused = command_commit && (commit_closing || table_bus.command_refused);
   assign command_late = table_bus.command_valid && table_bus.command_late;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_refused_q <= 1'b0;
       last_late_q    <= 1'b0;
-    end else if (table_bus.command_valid) begin
-      last_refused_q <= table_bus.command_refused;
-      if (!table_bus.command_refused) begin
+    end else if (command_commit) begin
+      last_refused_q <= command_refused;
+      if (!command_refused) begin
         last_late_q <= table_bus.command_late;
       end
     end
@@ -317,15 +338,18 @@ module cpr_fdw_ctrl
   // ---------------------------------------------------------------------------
   logic      table_op_write;
   table_op_e table_op;
+  logic      table_op_closed;
   logic      table_read_done;
 
   assign table_op_write = access_phase && pwrite && is_table_op && full_strobe;
   assign table_op = table_op_e'(pwdata[1:0]);
+  assign table_op_closed = table_op_write && commit_closing
+                        && ((table_op == TABLE_OP_WRITE) || (table_op == TABLE_OP_READ_SHADOW));
   assign table_read_done = table_op_write && table_bus.access_done && !table_bus.access_refused
                         && ((table_op == TABLE_OP_READ_ACTIVE)
                          || (table_op == TABLE_OP_READ_SHADOW));
 
-  assign table_bus.access_valid = table_op_write;
+  assign table_bus.access_valid = table_op_write && !table_op_closed;
   assign table_bus.access_op = table_op;
   assign table_bus.access_model = table_model_q;
   assign table_bus.access_index = table_index_q;
@@ -392,6 +416,9 @@ module cpr_fdw_ctrl
       if (command_write) begin
         pready  = table_bus.cleared;
         pslverr = command_refused;
+      end else if (table_op_closed) begin
+        pready  = 1'b1;
+        pslverr = 1'b1;
       end else if (table_op_write) begin
         pready  = table_bus.access_done;
         pslverr = table_bus.access_done && table_bus.access_refused;
@@ -456,6 +483,7 @@ module cpr_fdw_ctrl
     irq_set[CAUSE_STALE]       = stale;
     irq_set[CAUSE_RANGE]       = range_error;
     irq_set[CAUSE_SATURATION]  = (saturated != '0);
+    irq_set[CAUSE_INPUT_STOP]  = input_stop;
   end
 
   assign irq_clear = (register_write && (address == REG_IRQ_STATUS))

@@ -36,12 +36,16 @@ module cpr_fdw_egress
   logic                   in_taken;
   logic                   out_taken;
   logic                   out_load;
+  logic                   out_shown;
+  logic                   first_beat_ready;
 
   logic                   out_valid;
   beat_t                  out_data;
+  logic                   out_header;
   logic                   out_last;
   logic                   skid_valid;
   beat_t                  skid_data;
+  logic                   skid_header;
   logic                   skid_last;
 
   // ---------------------------------------------------------------------------
@@ -73,17 +77,24 @@ module cpr_fdw_egress
     rewritten_header[8*(HDR_CHECKSUM_BYTE+1)+:8] = ~folded[7:0];
   end
 
-  assign next_data = in.header ? rewritten_header : in.data;
+  assign next_data        = in.header ? rewritten_header : in.data;
 
   // ---------------------------------------------------------------------------
   // Output register and skid entry
   // ---------------------------------------------------------------------------
   // in.ready comes from the skid entry alone, so it is a register output. The
   // skid entry fills only when the output holds a beat that is not taken.
-  assign in.ready  = !skid_valid;
-  assign in_taken  = in.valid && !skid_valid;
-  assign out_taken = out_valid && m_axis_tready;
-  assign out_load  = out_taken || !out_valid;
+  // A header is shown only once its first payload beat has reached the
+  // egress, so the packet leaves without gaps when its weights come one per
+  // cycle. The first payload beat is never a header, because every packet
+  // that leaves has P payload beats.
+  assign first_beat_ready = skid_valid || (in.valid && !in.header);
+  assign out_shown        = out_valid && (!out_header || first_beat_ready);
+
+  assign in.ready         = !skid_valid;
+  assign in_taken         = in.valid && !skid_valid;
+  assign out_taken        = out_shown && m_axis_tready;
+  assign out_load         = out_taken || !out_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,22 +114,25 @@ module cpr_fdw_egress
 
   always_ff @(posedge clk) begin
     if (out_load && skid_valid) begin
-      out_data <= skid_data;
-      out_last <= skid_last;
+      out_data   <= skid_data;
+      out_header <= skid_header;
+      out_last   <= skid_last;
     end else if (out_load && in_taken) begin
-      out_data <= next_data;
-      out_last <= in.last;
+      out_data   <= next_data;
+      out_header <= in.header;
+      out_last   <= in.last;
     end
     if (!out_load && in_taken) begin
-      skid_data <= next_data;
-      skid_last <= in.last;
+      skid_data   <= next_data;
+      skid_header <= in.header;
+      skid_last   <= in.last;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign m_axis_tvalid = rst_n && out_valid;
+  assign m_axis_tvalid = rst_n && out_shown;
   assign m_axis_tdata  = out_data;
   assign m_axis_tkeep  = '1;
   assign m_axis_tlast  = out_last;

@@ -10,6 +10,7 @@ module cpr_fdw_ingress
     /* verilator lint_off UNUSEDSIGNAL */  // only version, size and layout are used here
     input config_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input input_stop_t input_stop_limit,
 
     input  logic  s_axis_tvalid,
     output logic  s_axis_tready,
@@ -26,6 +27,7 @@ module cpr_fdw_ingress
     output logic seq_error,
     output logic unmapped,
     output logic stale,
+    output logic input_stop,
     output logic idle
 );
 
@@ -50,12 +52,15 @@ module cpr_fdw_ingress
     beat_t data;
   } entry_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FRAME_HEADER,
     FRAME_PAYLOAD,
     FRAME_PAD,
-    FRAME_DISCARD
+    FRAME_DISCARD,
+    FRAME_STOP_PAD
   } frame_state_e;
+
+  typedef logic [INPUT_STOP_BITS-1:0] wait_count_t;
 
   // Beat tag, carried alongside the data through the delay line
   typedef struct packed {
@@ -85,6 +90,10 @@ module cpr_fdw_ingress
   logic                            index_final;
   logic                            beat_fault;
   logic                            pad_push;
+  logic                            padding;
+  wait_count_t                     wait_count;
+  logic                            waiting;
+  logic                            stop;
 
   log2_t                           payload_bits;
   log2_t                           antenna_shift;
@@ -165,7 +174,27 @@ module cpr_fdw_ingress
     endcase
   end
 
-  assign pad_push = frame_state == FRAME_PAD && occupancy != occupancy_t'(DATA_FIFO_DEPTH);
+  assign padding = frame_state == FRAME_PAD || frame_state == FRAME_STOP_PAD;
+  assign pad_push = padding && occupancy != occupancy_t'(DATA_FIFO_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Input stop limit
+  // ---------------------------------------------------------------------------
+  // Only cycles with tready high count, so a stalled output never stops a
+  // packet. The count is kept across a write of the limit.
+  assign waiting = frame_state == FRAME_PAYLOAD && input_ready && !s_axis_tvalid;
+  assign stop = waiting && (input_stop_limit != '0)
+             && (32'(wait_count) + 32'd1 >= 32'(input_stop_limit));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_count <= '0;
+    end else if (frame_state != FRAME_PAYLOAD || beat_taken || stop) begin
+      wait_count <= '0;
+    end else if (waiting && wait_count != '1) begin
+      wait_count <= wait_count + 1'b1;
+    end
+  end
 
   always_comb begin
     frame_state_next = frame_state;
@@ -182,11 +211,18 @@ module cpr_fdw_ingress
           end else if (s_axis_tlast) begin
             frame_state_next = FRAME_PAD;
           end
+        end else if (stop) begin
+          frame_state_next = FRAME_STOP_PAD;
         end
       end
       FRAME_PAD: begin
         if (pad_push && index_final) begin
           frame_state_next = FRAME_HEADER;
+        end
+      end
+      FRAME_STOP_PAD: begin
+        if (pad_push && index_final) begin
+          frame_state_next = FRAME_DISCARD;
         end
       end
       default: begin
@@ -210,6 +246,8 @@ module cpr_fdw_ingress
       end else if ((frame_state == FRAME_PAYLOAD && beat_taken) || pad_push) begin
         beat_index   <= beat_index + 1'b1;
         packet_fault <= packet_fault || beat_fault;
+      end else if (stop) begin
+        packet_fault <= 1'b1;
       end
     end
   end
@@ -246,8 +284,9 @@ module cpr_fdw_ingress
       occupancy <= occupancy + occupancy_t'(enter_valid) - occupancy_t'(fifo_pop)
           - occupancy_t'(fifo_drop);
       case (frame_state_next)
-        FRAME_PAD:     input_ready <= 1'b0;
-        FRAME_DISCARD: input_ready <= 1'b1;
+        FRAME_PAD:      input_ready <= 1'b0;
+        FRAME_STOP_PAD: input_ready <= 1'b0;
+        FRAME_DISCARD:  input_ready <= 1'b1;
         default: begin
           input_ready <= 32'(occupancy) + 32'(enter_valid) < DATA_FIFO_DEPTH;
         end
@@ -402,11 +441,12 @@ module cpr_fdw_ingress
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      packet_in <= 1'b0;
-      malformed <= 1'b0;
-      seq_error <= 1'b0;
-      unmapped  <= 1'b0;
-      stale     <= 1'b0;
+      packet_in  <= 1'b0;
+      malformed  <= 1'b0;
+      seq_error  <= 1'b0;
+      unmapped   <= 1'b0;
+      stale      <= 1'b0;
+      input_stop <= 1'b0;
     end else begin
       packet_in <= stage_valid[0] && stage_tag[0].header;
       malformed <= (decide_header && !decide_tag.header_ok) ||
@@ -414,6 +454,7 @@ module cpr_fdw_ingress
       seq_error <= decide_answer && lookup.rsp_result == LOOKUP_SEQ_ERROR;
       unmapped <= decide_answer && lookup.rsp_result == LOOKUP_UNMAPPED;
       stale <= decide_answer && lookup.rsp_result == LOOKUP_STALE;
+      input_stop <= stop;
     end
   end
 

@@ -37,7 +37,8 @@ module cpr_fdw_top
   // ---------------------------------------------------------------------------
   // Unit connections
   // ---------------------------------------------------------------------------
-  config_t cfg;
+  config_t     cfg;
+  input_stop_t input_stop_limit;
 
   cpr_fdw_lookup_if lookup_bus ();
   cpr_fdw_beat_if beat_bus ();
@@ -56,6 +57,7 @@ module cpr_fdw_top
   logic       stale;
   logic       range_error;
   logic [3:0] saturated;
+  logic       input_stop;
 
   logic       ingress_idle;
   logic       lanes_idle;
@@ -68,23 +70,25 @@ module cpr_fdw_top
   // Input and tables
   // ---------------------------------------------------------------------------
   cpr_fdw_ingress u_ingress (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tkeep (s_axis_tkeep),
-      .s_axis_tlast (s_axis_tlast),
-      .lookup       (lookup_bus),
-      .beat         (beat_bus),
-      .data         (data_bus),
-      .packet_in    (packet_in),
-      .malformed    (malformed),
-      .seq_error    (seq_error),
-      .unmapped     (unmapped),
-      .stale        (stale),
-      .idle         (ingress_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .input_stop_limit(input_stop_limit),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tkeep    (s_axis_tkeep),
+      .s_axis_tlast    (s_axis_tlast),
+      .lookup          (lookup_bus),
+      .beat            (beat_bus),
+      .data            (data_bus),
+      .packet_in       (packet_in),
+      .malformed       (malformed),
+      .seq_error       (seq_error),
+      .unmapped        (unmapped),
+      .stale           (stale),
+      .input_stop      (input_stop),
+      .idle            (ingress_idle)
   );
 
   cpr_fdw_tables u_tables (
@@ -147,30 +151,32 @@ module cpr_fdw_top
   // Registers, counters and interrupt
   // ---------------------------------------------------------------------------
   cpr_fdw_ctrl u_ctrl (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .paddr      (paddr),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (pprot),
-      .pready     (pready),
-      .prdata     (prdata),
-      .pslverr    (pslverr),
-      .irq        (irq),
-      .cfg        (cfg),
-      .table_bus  (table_bus),
-      .packet_in  (packet_in),
-      .packet_out (packet_out),
-      .malformed  (malformed),
-      .seq_error  (seq_error),
-      .unmapped   (unmapped),
-      .stale      (stale),
-      .range_error(range_error),
-      .saturated  (saturated),
-      .engine_idle(engine_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .cfg             (cfg),
+      .input_stop_limit(input_stop_limit),
+      .table_bus       (table_bus),
+      .packet_in       (packet_in),
+      .packet_out      (packet_out),
+      .malformed       (malformed),
+      .seq_error       (seq_error),
+      .unmapped        (unmapped),
+      .stale           (stale),
+      .range_error     (range_error),
+      .saturated       (saturated),
+      .input_stop      (input_stop),
+      .engine_idle     (engine_idle)
   );
 
 endmodule

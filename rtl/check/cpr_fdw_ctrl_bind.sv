@@ -23,6 +23,8 @@ bind cpr_fdw_ctrl cpr_fdw_ctrl_check u_ctrl_check (
     .irq_enable_next(irq_enable_next),
     .cfg            (cfg),
     .locked_open    (locked_open),
+    .commit_busy    (commit_busy),
+    .commit_closing (commit_closing),
     .command_write  (command_write),
     .table_op_write (table_op_write),
     .cleared        (table_bus.cleared),

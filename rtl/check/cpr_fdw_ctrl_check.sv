@@ -25,6 +25,8 @@ module cpr_fdw_ctrl_check
     input logic    [       CAUSES-1:0] irq_enable_next,
     input config_t                     cfg,
     input logic                        locked_open,
+    input logic                        commit_busy,
+    input logic                        commit_closing,
     input logic                        command_write,
     input logic                        table_op_write,
     input logic                        cleared,
@@ -116,6 +118,25 @@ module cpr_fdw_ctrl_check
   a_access_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_valid && !access_done |=> access_valid);
+
+  a_busy_clears_with_done_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_closing |-> commit_busy && irq_status_next[CAUSE_COMMIT_DONE]);
+
+  a_busy_clears_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_closing |=> !commit_busy);
+
+  a_busy_falls_only_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      commit_busy
+  ) |-> $past(
+      commit_closing
+  ));
+
+  a_no_command_while_closing :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_closing |-> !command_valid);
 
   a_access_completes_apb :
   assert property (@(posedge clk) disable iff (!rst_n) access_done |-> pready);
