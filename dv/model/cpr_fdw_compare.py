@@ -312,39 +312,58 @@ def check_input_holds(engine, log, results):
 def check_done_with_busy(engine, log, results):
     """STATUS.busy clears on the edge that sets the commit done cause, so a
     read that sees busy clear is followed by reads of the cause set, and a
-    read of the cause set by reads of busy clear (section 7.4)."""
-    since = None          # cycle of the last accepted commit command
+    read of the cause set by reads of busy clear (section 7.4). A commit is
+    judged only when the cause was cleared after the previous commit was
+    seen done, because the cause is sticky."""
+    since = None          # cycle of the accepted commit under watch
     busy_clear = None
     cause_set = None
+    leftover = False      # the cause of an earlier commit may still be set
+    seen_done = True
     checked = 0
-    resets = [start for start, _ in log.resets]
+    resets = sorted(start for start, _ in log.resets)
+    position = 0
     for record in log.apb:
-        if any(since is not None and since < start <= record.cycle for start in resets):
+        while position < len(resets) and resets[position] <= record.cycle:
             since = busy_clear = cause_set = None
+            leftover, seen_done = False, True
+            position += 1
         address = record.address & 0xFFC
         if record.write and address == 0x024 and record.data & 1 and not record.error:
             since, busy_clear, cause_set = record.cycle, None, None
-        elif record.write and address == 0x040 and record.data & 1:
-            since = busy_clear = cause_set = None
-        elif since is None or record.write or record.error:
+            leftover = leftover or not seen_done
+            seen_done = False
+            if leftover:
+                since = None
+            leftover = True
             continue
-        elif address == 0x028:
+        if record.write and address == 0x040 and record.data & 1:
+            if seen_done:
+                leftover = False
+            since = busy_clear = cause_set = None
+            continue
+        if record.write or record.error:
+            continue
+        if address == 0x028 and not record.data & 1:
+            seen_done = True
+        if address == 0x040 and record.data & 1:
+            seen_done = True
+        if since is None:
+            continue
+        if address == 0x028:
             if not record.data & 1:
                 busy_clear = busy_clear or record.cycle
             elif cause_set is not None:
-                checked += 1
                 results.fail(f"{record_text(record)}: busy set after the commit done cause was "
                              f"read set at {cause_set} (section 7.4)", "done and busy")
         elif address == 0x040:
             if record.data & 1:
                 cause_set = cause_set or record.cycle
-            elif busy_clear is not None:
+            if busy_clear is not None:
                 checked += 1
-                results.fail(f"{record_text(record)}: commit done cause clear after busy was "
-                             f"read clear at {busy_clear} (section 7.4)", "done and busy")
-            if record.data & 1 and busy_clear is not None:
-                checked += 1
-                results.check(True, "done after busy")
+                results.check(record.data & 1, f"{record_text(record)}: commit done cause clear "
+                              f"after busy was read clear at {busy_clear} (section 7.4)",
+                              "done and busy")
     results.figure(f"done and busy: {checked} reads of the cause after busy was seen clear")
 
 
@@ -466,6 +485,14 @@ COVER = {
                    "idle retirement behind sequence errors", "re-base behind H"],
     "fdw_stale": ["idle retirement barred by d(B, H) > 1",
                   "lookup on the edge the idle count reaches IDLE"],
+    "fdw_input_stop": ["packet stopped by the input stop limit",
+                       "wait one cycle short of the input stop limit",
+                       "input stop limit changed while a packet waits",
+                       "tail of a stopped packet after the stop"],
+    "fdw_stop_commit": ["packet stopped by the input stop limit",
+                        "tail of a stopped packet after the stop"],
+    "fdw_idle_arm": ["idle count at IDLE before the arm"],
+    "fdw_read_swap": ["active read across a swap"],
     "fdw_apb_rules": ["commit refused more than J ahead", "re-base of an armed commit",
                       "JUMP out of range", "LAG out of range", "unlisted address",
                       "counter clear without all strobes", "COMMAND with bit 0 clear"],

@@ -468,6 +468,8 @@ class Engine:
             if busy_until < INF:
                 hi = max(busy_until + idle, commit.arm, self.idle_written) + IDLE_SLACK
             if hi < cycle:
+                if lo == commit.arm + 1:
+                    self.cover["idle count at IDLE before the arm"] += 1
                 self.retire(lo, hi)
                 if self.errors_since_restart:
                     self.cover["idle retirement behind sequence errors"] += 1
@@ -913,6 +915,7 @@ class Engine:
                 epochs = {commit.epoch}
             else:
                 epochs.add(commit.epoch)
+                self.cover["active read across a swap"] += 1
         staging = set()
         for epoch in epochs:
             maps, models = self.images[epoch]
@@ -1021,7 +1024,7 @@ class Engine:
             if not runs:
                 continue
             payload = PAYLOAD_BEATS.get(self.packets[index].size_code, 32)
-            count, counted_beats = 0, None
+            count, counted_beats, first_limit = 0, None, None
             for beats, first, final, kind in runs:
                 if beats > payload or index in self.stops:
                     break
@@ -1032,8 +1035,18 @@ class Engine:
                 for cycle in range(first, final + 1):
                     count += 1
                     limit = changes[bisect.bisect_right(starts, cycle) - 1][1]
+                    if count == 1:
+                        first_limit = limit
+                    if limit and count == limit - 1:
+                        self.cover["wait one cycle short of the input stop limit"] += 1
+                    if limit != first_limit:
+                        self.cover["input stop limit changed while a packet waits"] += 1
+                        first_limit = limit
                     if limit and count >= limit:
                         self.stops[index] = (cycle, beats)
+                        self.cover["packet stopped by the input stop limit"] += 1
+                        if last > cycle + 1:
+                            self.cover["tail of a stopped packet after the stop"] += 1
                         break
 
     def run(self):

@@ -1233,6 +1233,8 @@ def test_stop_commit(stim):
     time = standard_setup(stim, run=0x0101, layout=0x0101, sources=[(1, 1)], seq=seq, idle=48,
                           lag=4)
     stim.write(IRQ_ENABLE, 0x3FF, time)
+    stim.read(STATUS)
+    stim.write(IRQ_STATUS, 0x3FF)
     stim.pace(time, "full")
     time = stim.apb_time + 50
     for round_index, (limit, pause) in enumerate(((0x100, 1600), (400, 2500), (60, 900))):
@@ -1253,7 +1255,8 @@ def test_stop_commit(stim):
         time += pause + 600
         stim.packet(time, 1, 1, seq + 2, amp=13)
         stim.packet(time + 20, 1, 1, seq + 3, amp=13)
-        stim.write(IRQ_STATUS, 0x3FF, time + 200)
+        stim.read(STATUS, time + 200)
+        stim.write(IRQ_STATUS, 0x3FF)
         time += 400
         seq += 4
     stim.final_reads(time + 200)
@@ -1266,6 +1269,8 @@ def test_idle_arm(stim):
     seq = 0x7100
     time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(0, 9)], seq=seq, idle=30,
                           lag=8)
+    stim.read(STATUS, time)
+    stim.write(IRQ_STATUS, 0x1)
     stim.pace(time, "full")
     time = stim.apb_time + 50
     for round_index in range(6):
@@ -1296,6 +1301,8 @@ def test_read_swap(stim):
     seq = 0x9000
     time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(4, 4)], seq=seq, idle=0,
                           lag=0)
+    stim.read(STATUS, time)
+    stim.write(IRQ_STATUS, 0x1)
     stim.pace(time, "full")
     time = stim.apb_time + 50
     for round_index in range(12):
@@ -1309,7 +1316,7 @@ def test_read_swap(stim):
         stim.packet(time + 10, 4, 4, seq + 1, amp=12)
         stim.read_entry(round_index % 2, model=True, active=True, time=time + 4 + round_index)
         stim.read_entry(map_index(4, 4), active=True)
-        stim.read(STATUS)
+        stim.read(STATUS, stim.apb_time + 150)
         stim.read(IRQ_STATUS)
         stim.write(IRQ_STATUS, 0x1)
         time = stim.apb_time + 200
