@@ -196,6 +196,44 @@ completion and the end line, against the causes and enables that are surely
 or possibly set at that cycle. Inside every reset, from its first edge, irq
 must be low (section 10).
 
+Three port rules are checked in every test from lines that the testbench adds
+to the log. They are listed below.
+
+=====================  ======================================================================
+Check                  Rule
+=====================  ======================================================================
+gap-free output        a packet whose input had no cycle without a beat, header to tlast,
+                       has no cycle of m_axis_tvalid low after a cycle with m_axis_tready
+                       high, from its header to its tlast (section 3.3)
+input holds            while m_axis_tready has been surely high for 300 cycles, every run of
+                       s_axis_tready low starts within P + 2 cycles after a truncated
+                       packet's tlast or a stop, and ends by P + 2 cycles after it
+                       (section 3.2)
+busy and done          once a STATUS read shows busy clear after an accepted commit, every
+                       later read of IRQ_STATUS before a clear shows the commit done cause,
+                       and once the cause is read set no later STATUS read shows busy
+                       (section 7.4)
+=====================  ======================================================================
+
+The busy and done check judges a commit only when the done cause was cleared
+after the previous commit was seen done, because the cause is sticky.
+
+2.6 Input stop
+--------------
+
+The model finds every stopped packet from the wait runs of the log before it
+orders the events. The count of a packet restarts when the number of beats
+taken changes, grows by one in each cycle of a run with tvalid low and
+tready high, and holds in other runs. INPUT_STOP follows the accepted writes
+of the log, each from the edge after its completion, and returns to 256 at a
+reset. The packet is stopped at the first waiting cycle whose count reaches
+the limit in force at that edge, while no more than P beats after the header
+have been taken. Its payload beats from the first one not taken are zero, it
+is counted once as malformed when it leaves, and the input stop cause is
+expected at the stop even when the packet is dropped. Output timing and the
+packets out count run from the stop, and the lock of section 9.4 from the
+tlast of the tail.
+
 3 Accuracy Measurement
 ======================
 
@@ -257,8 +295,10 @@ Test                  Checks
 fdw_smoke             four map entries, 48 packets of 1 KiB at 10 Gb/s, table reads back
 fdw_throughput        back-to-back bursts at every size and every legal layout, output ready,
                       no lost cycle in or out within a burst
+fdw_load_short        fdw_load with 2,000 packets
 fdw_load              20,000 packets of 1,024 bytes at 10 Gb/s, 10 % tvalid gaps, tready random
                       at 80 % in 400-cycle spells between ready spells, every sample exact
+                      (release test)
 fdw_latency           header in to header out at an idle output, six packets of every size
 fdw_malformed         every malformed case of section 5 (checksum, version, size, truncation on
                       the header and on payload beats, oversize, partial tkeep in header and
@@ -313,7 +353,23 @@ fdw_apb_rules         every pslverr rule of sections 9.4 and 7.5, strobes, range
                       a lookup
 fdw_commits           1,000 commits under fdw_load traffic, one source three slices behind so
                       that each commit leaves stale packets, both copies of each changed entry
-                      read back after its commit
+                      read back after its commit (release test)
+fdw_commits_short     fdw_commits with 100 commits
+fdw_input_stop        pauses before a payload beat one cycle short of the limit, at it and past
+                      it with a late tail, a stop right after the header, the limit lowered
+                      below the count and raised while a packet waits, the limit off, a limit
+                      of one cycle, a stopped packet dropped as unmapped, and a packet queued
+                      behind each tail
+fdw_stop_commit       a packet stopped in mid-payload with a commit armed behind it at limits
+                      of 256, 400 and 60 cycles, the idle retirement and swap after the stop,
+                      the tail after the copy-back, and STATUS polled every 37 cycles with a
+                      read of IRQ_STATUS after each
+fdw_idle_arm          six commits armed at H + 1 long after the idle count reached IDLE, each
+                      polled from the arm with STATUS and IRQ_STATUS
+fdw_read_swap         active reads of a model and a map entry issued from 4 to 15 cycles after
+                      the header whose lookup retires the commit at LAG 0
+fdw_gap_free          bursts of four packets without gaps at every size and every legal layout
+                      with A up to 32, output ready
 fdw_random_1 to 3     five traffic phases of random pacing, gaps, tready mode, faults and flags,
                       separated by quiet gaps with random locked-register, table, interrupt
                       enable and commit changes
@@ -333,6 +389,7 @@ Test                 Measured                                      Target       
 fdw_throughput       input cycles lost between headers of one      0 and 0                     0 and 0
                      burst, output cycles lost within and
                      between packets
+fdw_gap_free         packets with gap-free input left with gaps    0                           0 of 184
 fdw_latency          output header cycle minus input header        32 cycles or fewer          11 cycles at every size
                      cycle, worst case per size
 fdw_load             packets of 1,024 bytes, rate from header      20,000 at 10 Gb/s or        20,000 at 10.000 Gb/s,
@@ -345,10 +402,9 @@ fdw_commit_offsets   command edge minus lookup edge of the         every offset 
 ===================  ============================================  ==========================  ==========================
 
 A burst is the set of packets queued at one stimulus time with ``pace
-full``. The first packet of a burst may leave its header before the weight
-path delivers its first payload beat, which section 3.3 allows. Its idle
-cycles are latency, not rate, so the compare prints them apart and counts
-only the gaps of later packets and between packets as lost output cycles.
+full``. The short forms check the same figures against their own packet and
+commit counts, and the full-length runs are listed in
+dv/tests/release_tests.txt rather than among the engine's tests.
 
 6 Cover Points
 ==============
@@ -388,6 +444,12 @@ unlisted address                                       fdw_apb_rules
 counter clear without all strobes                      fdw_apb_rules
 COMMAND with bit 0 clear                               fdw_apb_rules
 reset begun with irq high                              fdw_reset_traffic
+packet stopped by the input stop limit                 fdw_input_stop, fdw_stop_commit
+wait one cycle short of the input stop limit           fdw_input_stop
+input stop limit changed while a packet waits          fdw_input_stop
+tail of a stopped packet after the stop                fdw_input_stop, fdw_stop_commit
+idle count at IDLE before the arm                      fdw_idle_arm
+active read across a swap                              fdw_read_swap
 =====================================================  ===================
 
 The points of the first table other than the commit offsets are reached by
@@ -420,14 +482,21 @@ The following is not checked:
 - A re-base on the edge of a lookup that retires the commit. The model
   follows the rule on the state before the edge (the re-base is accepted and
   the retirement taken back), but no test places one there.
-- Whether the idle count holds at IDLE once it gets there. The model assumes
-  it does, so a commit armed after a quiet spell with d(B, H) <= 1 retires at
-  once, which every test's first commit relies on.
+- The edge of an idle retirement at the arm. The model expects it from the
+  edge after the arm (section 7.4) within its idle window, and fdw_idle_arm
+  shows only that busy and the done cause agree.
+- Which copy an active read spanning a swap returns. The model allows either
+  copy inside the swap window, so fdw_read_swap checks the data against the
+  two copies and not against the edge of the RAM read.
 - s_axis_tready, m_axis_tvalid and pready in the first cycle of a reset. The
   log records only completed transfers, and the testbench checks these
   levels from the second edge of a reset. irq is checked from the first edge
   by the compare.
 - Cycle-level tvalid and tready protocol, which the testbench checks and
   reports as violation lines.
-- The input tready rules of section 3.2 (low for at most P + 2 cycles after a
-  truncated packet). Only the throughput test measures input gaps.
+- Input tready while the output is not surely ready, and in the first four
+  cycles after a reset.
+- A stop on the edge of an INPUT_STOP write. The tests place each write well
+  inside a pause.
+- A stopped packet with no payload beat that is dropped, which may or may not
+  delay the copy-back as a header-only packet does. No test sends one.
