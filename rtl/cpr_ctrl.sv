@@ -85,7 +85,7 @@ module cpr_ctrl
   assign access_phase = rst_n && psel && penable;
   assign region = paddr[APB_ADDR_BITS-1:APB_ADDR_BITS-2];
   assign address = {paddr[APB_ADDR_BITS-1:2], 2'b00};
-  assign write_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign write_mask = cpr_apb_pkg::strobe_mask(pstrb);
   assign is_command = (region == REGION_REGS) && (address == REG_COMMAND);
   assign counter_index = address[5:2];
   assign is_counter    = (region == REGION_REGS)
@@ -180,7 +180,7 @@ module cpr_ctrl
   logic        register_write;
   logic        write_refused;
 
-  assign merged = (register_value & ~write_mask) | (pwdata & write_mask);
+  assign merged = cpr_apb_pkg::merge_write(register_value, pwdata, pstrb);
   assign locked_open     = !table_bus.any_attached
                         && !table_bus.armed
                         && !table_bus.retiring

@@ -80,7 +80,7 @@ module cpr_fdw_ctrl
   logic          [  APB_ADDR_BITS-1:0] address;
   logic          [  APB_ADDR_BITS-1:0] data_offset;
   logic          [DATA_INDEX_BITS-1:0] data_index;
-  logic          [               31:0] write_mask;
+  logic          [         CAUSES-1:0] clear_mask;
   logic                                full_strobe;
   logic                                is_command;
   logic                                is_table_op;
@@ -90,7 +90,7 @@ module cpr_fdw_ctrl
 
   assign access_phase = rst_n && psel && penable;
   assign address = {paddr[APB_ADDR_BITS-1:2], 2'b00};
-  assign write_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign clear_mask = CAUSES'(cpr_apb_pkg::strobe_mask(pstrb));
   assign full_strobe = (pstrb == 4'hF);
   assign is_command = (address == REG_COMMAND);
   assign is_table_op = (address == REG_TABLE_OP);
@@ -205,7 +205,7 @@ module cpr_fdw_ctrl
   logic        register_write;
   logic        write_refused;
 
-  assign merged = (register_value & ~write_mask) | (pwdata & write_mask);
+  assign merged = cpr_apb_pkg::merge_write(register_value, pwdata, pstrb);
   assign locked_open = !commit_busy && engine_idle;
 
   // log2 A + log2 C must stay within log2 P
@@ -487,7 +487,7 @@ module cpr_fdw_ctrl
   end
 
   assign irq_clear = (register_write && (address == REG_IRQ_STATUS))
-                   ? pwdata[CAUSES-1:0] & write_mask[CAUSES-1:0]
+                   ? pwdata[CAUSES-1:0] & clear_mask
                    : '0;
 
   // A cause set by an event stays set through a clear of the same cycle

@@ -1,3 +1,4 @@
+rtl/cpr_apb_pkg.sv
 rtl/cpr_fdw_pkg.sv
 rtl/cpr_fdw_lookup_if.sv
 rtl/cpr_fdw_beat_if.sv

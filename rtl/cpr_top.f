@@ -1,3 +1,4 @@
+rtl/cpr_apb_pkg.sv
 rtl/cpr_pkg.sv
 rtl/cpr_commit_if.sv
 rtl/cpr_early_if.sv

@@ -80,6 +80,7 @@ opt_clean
 
 [files]
 files.f
+../../rtl/cpr_apb_pkg.sv
 ../../rtl/cpr_pkg.sv
 ../../rtl/cpr_commit_if.sv
 ../../rtl/cpr_early_if.sv

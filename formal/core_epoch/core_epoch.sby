@@ -70,6 +70,7 @@ prep -top cpr_core_epoch_formal
 
 [files]
 files.f
+../../rtl/cpr_apb_pkg.sv
 ../../rtl/cpr_pkg.sv
 ../../rtl/cpr_commit_if.sv
 ../../rtl/cpr_early_if.sv

@@ -1,3 +1,4 @@
+cpr_apb_pkg.sv
 cpr_pkg.sv
 cpr_commit_if.sv
 cpr_early_if.sv

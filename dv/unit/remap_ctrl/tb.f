@@ -1,4 +1,5 @@
 +incdir+dv/unit/remap_ctrl
+rtl/cpr_apb_pkg.sv
 rtl/cpr_pkg.sv
 rtl/cpr_lookup_if.sv
 rtl/cpr_early_if.sv
