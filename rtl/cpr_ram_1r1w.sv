@@ -2,6 +2,49 @@
 // cpr_ram_1r1w.sv : one-write one-read RAM wrapper
 // =============================================================================
 
+// -----------------------------------------------------------------------------
+// Macro instance
+// -----------------------------------------------------------------------------
+// Both two-port macro sizes have the same pins, so one instance text serves
+// them. A_DLY and B_DLY must be tied high, as the macro datasheet requires.
+`define CPR_RAM_1R1W_MACRO(CELL) \
+  CELL u_sram ( \
+      .A_CLK      (clk), \
+      .A_MEN      (row_write), \
+      .A_WEN      (row_write), \
+      .A_REN      (1'b0), \
+      .A_ADDR     (macro_write_address), \
+      .A_DIN      (macro_write_data), \
+      .A_DLY      (1'b1), \
+      .A_DOUT     (unused_port_a_data), \
+      .A_BM       ({MACRO_WIDTH{1'b1}}), \
+      .A_BIST_CLK (1'b0), \
+      .A_BIST_EN  (1'b0), \
+      .A_BIST_MEN (1'b0), \
+      .A_BIST_WEN (1'b0), \
+      .A_BIST_REN (1'b0), \
+      .A_BIST_ADDR('0), \
+      .A_BIST_DIN ('0), \
+      .A_BIST_BM  ('0), \
+      .B_CLK      (clk), \
+      .B_MEN      (row_read), \
+      .B_WEN      (1'b0), \
+      .B_REN      (row_read), \
+      .B_ADDR     (macro_read_address), \
+      .B_DIN      ('0), \
+      .B_DLY      (1'b1), \
+      .B_DOUT     (macro_read_data), \
+      .B_BM       ('0), \
+      .B_BIST_CLK (1'b0), \
+      .B_BIST_EN  (1'b0), \
+      .B_BIST_MEN (1'b0), \
+      .B_BIST_WEN (1'b0), \
+      .B_BIST_REN (1'b0), \
+      .B_BIST_ADDR('0), \
+      .B_BIST_DIN ('0), \
+      .B_BIST_BM  ('0) \
+  );
+
 // A read in the same cycle as a write to the same address returns undefined
 // data, because the two-port macro has no collision handling. Users must keep
 // such a read at least one cycle after the write. The flip-flop array returns
@@ -90,81 +133,10 @@ module cpr_ram_1r1w #(
         assign macro_write_data = padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH] = macro_read_data;
 
-        // A_DLY and B_DLY must be tied high, as the macro datasheet requires
         if (MACRO_WIDTH == 32) begin : g_1024x32
-          RM_IHPSG13_2P_1024x32_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_write),
-              .A_WEN      (row_write),
-              .A_REN      (1'b0),
-              .A_ADDR     (macro_write_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (unused_port_a_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0),
-              .B_CLK      (clk),
-              .B_MEN      (row_read),
-              .B_WEN      (1'b0),
-              .B_REN      (row_read),
-              .B_ADDR     (macro_read_address),
-              .B_DIN      ('0),
-              .B_DLY      (1'b1),
-              .B_DOUT     (macro_read_data),
-              .B_BM       ('0),
-              .B_BIST_CLK (1'b0),
-              .B_BIST_EN  (1'b0),
-              .B_BIST_MEN (1'b0),
-              .B_BIST_WEN (1'b0),
-              .B_BIST_REN (1'b0),
-              .B_BIST_ADDR('0),
-              .B_BIST_DIN ('0),
-              .B_BIST_BM  ('0)
-          );
+          `CPR_RAM_1R1W_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist)
         end else begin : g_1024x16
-          RM_IHPSG13_2P_1024x16_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_write),
-              .A_WEN      (row_write),
-              .A_REN      (1'b0),
-              .A_ADDR     (macro_write_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (unused_port_a_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0),
-              .B_CLK      (clk),
-              .B_MEN      (row_read),
-              .B_WEN      (1'b0),
-              .B_REN      (row_read),
-              .B_ADDR     (macro_read_address),
-              .B_DIN      ('0),
-              .B_DLY      (1'b1),
-              .B_DOUT     (macro_read_data),
-              .B_BM       ('0),
-              .B_BIST_CLK (1'b0),
-              .B_BIST_EN  (1'b0),
-              .B_BIST_MEN (1'b0),
-              .B_BIST_WEN (1'b0),
-              .B_BIST_REN (1'b0),
-              .B_BIST_ADDR('0),
-              .B_BIST_DIN ('0),
-              .B_BIST_BM  ('0)
-          );
+          `CPR_RAM_1R1W_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist)
         end
       end
     end
@@ -188,3 +160,5 @@ module cpr_ram_1r1w #(
   end
 
 endmodule
+
+`undef CPR_RAM_1R1W_MACRO

@@ -2,6 +2,32 @@
 // cpr_ram_sp.sv : single-port RAM wrapper
 // =============================================================================
 
+// -----------------------------------------------------------------------------
+// Macro instance
+// -----------------------------------------------------------------------------
+// Every macro size has the same pins, so one instance text serves them all.
+// A_DLY must be tied high, as the macro datasheet requires.
+`define CPR_RAM_SP_MACRO(CELL) \
+  CELL u_sram ( \
+      .A_CLK      (clk), \
+      .A_MEN      (row_enable), \
+      .A_WEN      (row_enable && write), \
+      .A_REN      (row_enable && !write), \
+      .A_ADDR     (macro_address), \
+      .A_DIN      (macro_write_data), \
+      .A_DLY      (1'b1), \
+      .A_DOUT     (macro_read_data), \
+      .A_BM       ({MACRO_WIDTH{1'b1}}), \
+      .A_BIST_CLK (1'b0), \
+      .A_BIST_EN  (1'b0), \
+      .A_BIST_MEN (1'b0), \
+      .A_BIST_WEN (1'b0), \
+      .A_BIST_REN (1'b0), \
+      .A_BIST_ADDR('0), \
+      .A_BIST_DIN ('0), \
+      .A_BIST_BM  ('0) \
+  );
+
 // read_data holds through writes and idle cycles, as the macro output does.
 // With CPR_SRAM_MACROS defined, arrays over 4,096 bits are built from IHP
 // SG13G2 macros of MACRO_DEPTH words, 1,024 or 256. Contents start undefined
@@ -87,147 +113,20 @@ module cpr_ram_sp #(
         assign macro_write_data = padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH] = macro_read_data;
 
-        // A_DLY must be tied high, as the macro datasheet requires
         if (MACRO_DEPTH == 256 && MACRO_WIDTH == 64) begin : g_256x64
-          RM_IHPSG13_1P_256x64_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_enable),
-              .A_WEN      (row_enable && write),
-              .A_REN      (row_enable && !write),
-              .A_ADDR     (macro_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (macro_read_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_256x64_c2_bm_bist)
         end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 32) begin : g_256x32
-          RM_IHPSG13_1P_256x32_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_enable),
-              .A_WEN      (row_enable && write),
-              .A_REN      (row_enable && !write),
-              .A_ADDR     (macro_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (macro_read_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist)
         end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 16) begin : g_256x16
-          RM_IHPSG13_1P_256x16_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_enable),
-              .A_WEN      (row_enable && write),
-              .A_REN      (row_enable && !write),
-              .A_ADDR     (macro_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (macro_read_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_256x16_c2_bm_bist)
         end else if (MACRO_WIDTH == 64) begin : g_1024x64
-          RM_IHPSG13_1P_1024x64_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_enable),
-              .A_WEN      (row_enable && write),
-              .A_REN      (row_enable && !write),
-              .A_ADDR     (macro_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (macro_read_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist)
         end else if (MACRO_WIDTH == 32) begin : g_1024x32
-          RM_IHPSG13_1P_1024x32_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_enable),
-              .A_WEN      (row_enable && write),
-              .A_REN      (row_enable && !write),
-              .A_ADDR     (macro_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (macro_read_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_1024x32_c2_bm_bist)
         end else if (MACRO_WIDTH == 16) begin : g_1024x16
-          RM_IHPSG13_1P_1024x16_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_enable),
-              .A_WEN      (row_enable && write),
-              .A_REN      (row_enable && !write),
-              .A_ADDR     (macro_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (macro_read_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_1024x16_c2_bm_bist)
         end else begin : g_1024x8
-          RM_IHPSG13_1P_1024x8_c2_bm_bist u_sram (
-              .A_CLK      (clk),
-              .A_MEN      (row_enable),
-              .A_WEN      (row_enable && write),
-              .A_REN      (row_enable && !write),
-              .A_ADDR     (macro_address),
-              .A_DIN      (macro_write_data),
-              .A_DLY      (1'b1),
-              .A_DOUT     (macro_read_data),
-              .A_BM       ({MACRO_WIDTH{1'b1}}),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_1024x8_c2_bm_bist)
         end
       end
     end
@@ -249,3 +148,5 @@ module cpr_ram_sp #(
   end
 
 endmodule
+
+`undef CPR_RAM_SP_MACRO
