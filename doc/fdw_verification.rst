@@ -142,7 +142,9 @@ swap                                from the retirement to the drain bound of th
 end of the copy-back                swap plus 16 + 2 Dm + (P + 1) Da, plus 2, plus one cycle
                                     for each dropped header-only packet looked up meanwhile
 last beat of a packet (drain bound) see below
-counter and cause events            their cycle plus 3 (registered updates)
+counter and cause events            their cycle plus 6 (registered updates; the specification
+                                    gives no bound, and fdw_clear_race saw a sequence error
+                                    counted 4 edges after its lookup)
 register reads                      a change is surely visible two cycles after its edge
 ==================================  ============================================================
 
@@ -370,6 +372,8 @@ fdw_read_swap         active reads of a model and a map entry issued from 4 to 1
                       the header whose lookup retires the commit at LAG 0
 fdw_gap_free          bursts of four packets without gaps at every size and every legal layout
                       with A up to 32, output ready
+fdw_clear_race        a sequence error against a W1C of its cause, then against a clear of its
+                      counter, each write swept over 13 edges around the header
 fdw_random_1 to 3     five traffic phases of random pacing, gaps, tready mode, faults and flags,
                       separated by quiet gaps with random locked-register, table, interrupt
                       enable and commit changes
@@ -390,6 +394,8 @@ fdw_throughput       input cycles lost between headers of one      0 and 0      
                      burst, output cycles lost within and
                      between packets
 fdw_gap_free         packets with gap-free input left with gaps    0                           0 of 184
+fdw_clear_race       last W1C edge leaving the cause set minus     1 (section 7.5)             1 (cause kept to +6, count
+                     last clear edge keeping the count                                         kept to +5)
 fdw_latency          output header cycle minus input header        32 cycles or fewer          11 cycles at every size
                      cycle, worst case per size
 fdw_load             packets of 1,024 bytes, rate from header      20,000 at 10 Gb/s or        20,000 at 10.000 Gb/s,
@@ -467,10 +473,10 @@ The following is not checked:
 - The drain bound rests on the performance figures, which the specification
   states as targets. A design slower than them can make an open entry look
   certain.
-- An event and a W1C of its cause, or a write clear of its counter, in the
-  same cycle (section 7.5). The stimulus cannot place them on one edge, and
-  the model allows either value for a cause or counter whose event window
-  meets the write.
+- The edge of an event against a W1C or a counter clear, other than in
+  fdw_clear_race. The model allows either value when the event window meets
+  the write. fdw_clear_race finds the edge from the two sweeps and assumes
+  that the count and the cause of one event change on the same edge.
 - Counter saturation at 2^32 - 1.
 - The copy-back bound while a header-only packet is accepted, which the
   specification does not give. The model applies the bound of section 7.4

@@ -479,6 +479,46 @@ def cover_commit_offsets(engine, matched, results):
         results.check(covered[offset] > 0, f"commit offsets: no commit at offset {offset:+d}")
 
 
+def target_clear_race(engine, matched, results):
+    """The counter clear and the W1C of the cause are swept over one offset
+    range against the sequence error's lookup. A clear on the edge of the
+    event loses it and a W1C on that edge leaves the cause set (section 7.5),
+    so the last W1C offset that leaves the cause set is one past the last
+    clear offset that keeps the count."""
+    errors = [e.header_cycle for e in engine.expected if e.fate == "sequence"]
+    sweeps = {"cause": {}, "counter": {}}
+    pending = None
+    for record in engine.log.apb:
+        address = record.address & 0xFFC
+        if record.write and address == 0x040:
+            pending = ("cause", record.cycle) if record.data == 1 << 4 else None
+        elif record.write and address == 0x10C:
+            pending = ("counter", record.cycle)
+        elif not record.write and pending is not None and address in (0x040, 0x10C):
+            kind, cycle = pending
+            header = min(errors, key=lambda h: abs(h - cycle)) if errors else None
+            if header is not None:
+                value = (record.data >> 4 & 1) if kind == "cause" else record.data
+                sweeps[kind][cycle - header] = value
+            pending = None
+    text = "; ".join(f"{kind} " + " ".join(f"{k:+d}:{v}" for k, v in sorted(sweep.items()))
+                     for kind, sweep in sweeps.items())
+    results.figure(f"clear race: write edge minus header edge, value read after: {text}")
+    kept = [k for k, v in sweeps["counter"].items() if v == 1]
+    lost = [k for k, v in sweeps["counter"].items() if v == 0]
+    still = [k for k, v in sweeps["cause"].items() if v == 1]
+    gone = [k for k, v in sweeps["cause"].items() if v == 0]
+    results.check(kept and lost and still and gone, "clear race: a sweep does not straddle the "
+                  "event")
+    if kept and lost and still and gone:
+        results.check(max(kept) < min(lost) and max(still) < min(gone),
+                      "clear race: outcomes not ordered by offset")
+        results.check(max(still) == max(kept) + 1,
+                      f"clear race: last W1C offset leaving the cause set {max(still):+d}, last "
+                      f"clear offset keeping the count {max(kept):+d}, expected one apart "
+                      "(section 7.5)")
+
+
 # Points the stimulus of a test must reach, as the model saw them
 COVER = {
     "fdw_rebase": ["re-base of an armed commit behind sequence errors",
@@ -523,6 +563,7 @@ TARGETS = {
     "fdw_load_short": [lambda e, m, r: target_load(e, m, r, LOAD_SHORT_PACKETS)],
     "fdw_commits_short": [lambda e, m, r: target_commits(e, m, r, COMMITS_SHORT)],
     "fdw_commit_offsets": [cover_commit_offsets],
+    "fdw_clear_race": [target_clear_race],
 }
 
 

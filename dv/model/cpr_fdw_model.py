@@ -25,7 +25,7 @@ EPOCH_MASK = 0xFFFF
 
 # Slack of the timing windows, in cycles
 READ_SLACK = 2          # a change at edge x is surely seen by a read at x + 2
-EVENT_SLACK = 3         # counters and causes may register a few edges late
+EVENT_SLACK = 6         # counters and causes may register a few edges late
 CLEAR_SLACK = 16        # end of the table clear past 1,024 cycles
 DRAIN_LATENCY = 36      # header in to header out at an idle output, with margin
 IDLE_SLACK = 4

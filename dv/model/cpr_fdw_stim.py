@@ -1351,6 +1351,29 @@ def test_gap_free(stim):
     stim.final_reads(time + 200)
 
 
+def test_clear_race(stim):
+    """A sequence error against a W1C of its cause, and against a clear of
+    its counter, swept over the cycles around the lookup."""
+    seq = 0xA000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(7, 7)], seq=seq, idle=0)
+    stim.pace(time, "full")
+    stim.packet(time, 7, 7, seq, amp=12)
+    time += 100
+    for target in ("cause", "counter"):
+        for offset in range(-4, 9):
+            stim.write(IRQ_STATUS, 0x3FF, time - 40)
+            stim.write(COUNTER + 4 * 3, 0)
+            stim.packet(time, 7, 7, seq + 0x100000, amp=12)
+            if target == "cause":
+                stim.write(IRQ_STATUS, 1 << 4, time + offset)
+                stim.read(IRQ_STATUS, time + 30)
+            else:
+                stim.write(COUNTER + 4 * 3, 0, time + offset)
+                stim.read(COUNTER + 4 * 3, time + 30)
+            time += 100
+    stim.final_reads(time + 100)
+
+
 def legal_layout(rng, size):
     p = size + 3
     log_antennas = rng.randrange(0, min(p, 5) + 1)
@@ -1446,6 +1469,7 @@ TESTS = {
     "fdw_idle_arm": (test_idle_arm, 126),
     "fdw_read_swap": (test_read_swap, 127),
     "fdw_gap_free": (test_gap_free, 128),
+    "fdw_clear_race": (test_clear_race, 129),
     "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
     "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }
