@@ -6,27 +6,17 @@ package cpr_fdw_tb_pkg;
 
   import cpr_tb_pkg::beat_t;
   import cpr_tb_pkg::apb_cmd_t;
-  import cpr_tb_pkg::ready_mode_e;
-  import cpr_tb_pkg::READY_ON;
-  import cpr_tb_pkg::READY_OFF;
-  import cpr_tb_pkg::READY_RANDOM;
-  import cpr_tb_pkg::READY_PATTERN;
+  import cpr_tb_pkg::ctrl_cmd_t;
+  import cpr_tb_pkg::source_cmd_t;
   import cpr_tb_pkg::payload_word;
   import cpr_tb_pkg::header_sum;
-  import cpr_tb_stim_pkg::fail;
-  import cpr_tb_stim_pkg::split;
-  import cpr_tb_stim_pkg::number;
-  import cpr_tb_stim_pkg::thousandths;
-  import cpr_tb_stim_pkg::key_value;
-  import cpr_tb_stim_pkg::fields;
-  import cpr_tb_stim_pkg::expect_count;
+  import cpr_tb_stim_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Sizes and registers
   // ---------------------------------------------------------------------------
   localparam int BEAT_BYTES = 32;
   localparam int LANES = 8;
-  localparam int PATTERN_MAX = 1024;
   localparam logic [11:0] ADDR_RUN = 12'h004;
   localparam logic [11:0] ADDR_COMMAND = 12'h024;
   localparam logic [11:0] ADDR_TABLE_OP = 12'h084;
@@ -66,56 +56,12 @@ package cpr_fdw_tb_pkg;
     logic [7:0]  version;
   } packet_cmd_t;
 
-  typedef enum int {
-    CTRL_PACE,
-    CTRL_GAPS,
-    CTRL_READY,
-    CTRL_RESET
-  } ctrl_kind_e;
-
-  // Pace rate 0 stands for full speed. A pattern holds its first bit in bit 0.
-  typedef struct {
-    int                     start;
-    ctrl_kind_e             kind;
-    int                     rate;
-    ready_mode_e            ready;
-    int                     percent;
-    int unsigned            seed;
-    logic [PATTERN_MAX-1:0] pattern;
-    int                     pattern_length;
-    int                     cycles;
-  } ctrl_cmd_t;
-
-  packet_cmd_t packet_cmds[$];
-  ctrl_cmd_t ctrl_cmds[$];
-  int end_time;
 
   // ---------------------------------------------------------------------------
   // Packet contents
   // ---------------------------------------------------------------------------
   function automatic int payload_beats(logic [1:0] size);
     return (size == 2'd3) ? 32 : (8 << size);
-  endfunction
-
-  // Each 16-bit part keeps its low bits, sign-extended
-  function automatic logic [15:0] limit_part(logic [15:0] part, int amplitude);
-    logic [15:0] value;
-    value = part;
-    for (int b = amplitude; b < 16; b++) value[b] = part[amplitude-1];
-    return value;
-  endfunction
-
-  function automatic beat_t payload_beat(packet_cmd_t cmd, int beat);
-    beat_t        data;
-    logic  [31:0] word;
-    for (int lane = 0; lane < LANES; lane++) begin
-      word = payload_word(cmd.seed, 32'(beat * LANES + lane));
-      if (cmd.amplitude < 16) begin
-        word = {limit_part(word[31:16], cmd.amplitude), limit_part(word[15:0], cmd.amplitude)};
-      end
-      data[32*lane+:32] = word;
-    end
-    return data;
   endfunction
 
   function automatic beat_t input_header(packet_cmd_t cmd);
@@ -145,6 +91,29 @@ package cpr_fdw_tb_pkg;
     header[80+:8] = checksum[15:8];
     header[88+:8] = checksum[7:0];
     return header;
+  endfunction
+
+  // Beats on the wire of one packet
+  function automatic source_cmd_t engine_source(packet_cmd_t packet);
+    source_cmd_t cmd;
+    cmd.start        = packet.start;
+    cmd.index        = packet.index;
+    cmd.header       = input_header(packet);
+    cmd.total_beats  = 1 + payload_beats(packet.size);
+    cmd.keep_beat    = -1;
+    cmd.keep_mask    = packet.keep_mask;
+    cmd.header_keep  = packet.header_keep;
+    cmd.pause_beat   = packet.pause_beat;
+    cmd.pause_cycles = packet.pause_cycles;
+    cmd.seed         = packet.seed;
+    cmd.amplitude    = packet.amplitude;
+    case (packet.err)
+      ERR_TRUNCATE: cmd.total_beats = 1 + packet.err_arg;
+      ERR_OVERSIZE: cmd.total_beats = 1 + payload_beats(packet.size) + packet.err_arg;
+      ERR_KEEP:     cmd.keep_beat = 1 + packet.err_arg;
+      default:      ;
+    endcase
+    return cmd;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -249,20 +218,6 @@ package cpr_fdw_tb_pkg;
     return cmd;
   endfunction
 
-  function automatic ctrl_cmd_t new_control(int start, ctrl_kind_e kind);
-    ctrl_cmd_t ctrl;
-    ctrl.start          = start;
-    ctrl.kind           = kind;
-    ctrl.rate           = 0;
-    ctrl.ready          = READY_ON;
-    ctrl.percent        = 100;
-    ctrl.seed           = 0;
-    ctrl.pattern        = '0;
-    ctrl.pattern_length = 0;
-    ctrl.cycles         = 0;
-    return ctrl;
-  endfunction
-
   // Packets take the size and version of the last RUN write before them in
   // file order, whatever the engine answers, so they do not depend on the
   // design.
@@ -272,37 +227,24 @@ package cpr_fdw_tb_pkg;
     logic      [7:0] run_version;
     string           line;
     string           tokens      [$];
-    string           parts       [$];
-    string           key;
-    string           value;
     int              start;
-    int              position;
     int              packets;
-    int              dropped;
-    bit              ended;
     int              last_packet;
-    int              last_apb;
     apb_cmd_t        apb;
-    ctrl_cmd_t       ctrl;
-    ctrl_cmd_t       sorted      [$];
 
-    cpr_tb_stim_pkg::stim_path = path;
-    cpr_tb_stim_pkg::stim_line = 0;
+    begin_stimulus(path);
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "stimulus file '%s' cannot be opened", path);
 
     packets     = 0;
     run_size    = RUN_RESET[1:0];
     run_version = RUN_RESET[15:8];
-    ended       = 0;
-    end_time    = 0;
-    last_apb    = 0;
     last_packet = 0;
 
     while ($fgets(
         line, fd
     ) > 0) begin
-      cpr_tb_stim_pkg::stim_line++;
+      stim_line++;
       split(line, tokens);
       if (tokens.size() == 0) continue;
       if (tokens.size() < 2 || tokens[0].len() < 2 || tokens[0][0] != "@") begin
@@ -312,24 +254,7 @@ package cpr_fdw_tb_pkg;
 
       case (tokens[1])
         "apb_write", "apb_read": begin
-          apb.start = start;
-          apb.write = (tokens[1] == "apb_write");
-          apb.strb  = apb.write ? 4'hF : 4'h0;
-          apb.data  = '0;
-          if (apb.write) begin
-            expect_count(tokens, 4, 5);
-            apb.data = 32'(number(tokens[3], 1, 64'hFFFF_FFFF));
-            if (tokens.size() == 5) begin
-              key_value(tokens[4], key, value);
-              if (key != "strb") fail($sformatf("unknown write field '%s'", key));
-              apb.strb = 4'(number(value, 1, 15));
-            end
-          end else begin
-            expect_count(tokens, 3, 3);
-          end
-          apb.addr = 14'(number(tokens[2], 1, 16'h0FFF));
-          if (start < last_apb) fail("APB commands must not go back in time");
-          last_apb = start;
+          apb = apb_command(start, tokens, 16'h0FFF);
           cpr_tb_pkg::apb_cmds.push_back(apb);
           if (apb.write && apb.addr[11:0] == ADDR_RUN) begin
             if (apb.strb[0]) run_size = apb.data[1:0];
@@ -340,115 +265,33 @@ package cpr_fdw_tb_pkg;
         "pkt": begin
           if (start < last_packet) fail("packets must not go back in time");
           last_packet = start;
-          packet_cmds.push_back(packet_command(start, packets, tokens, run_size, run_version));
+          cpr_tb_pkg::source_cmds[0].push_back(engine_source(
+              packet_command(start, packets, tokens, run_size, run_version)));
           packets++;
         end
 
         "pace": begin
           expect_count(tokens, 3, 3);
-          ctrl = new_control(start, CTRL_PACE);
-          fields(tokens[2], parts);
-          if (parts[0] == "gaps") begin
-            if (parts.size() != 3) fail("gaps:PCT:SEED expected");
-            ctrl.kind    = CTRL_GAPS;
-            ctrl.percent = int'(number(parts[1], 0, 99));
-            ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
-          end else if (tokens[2] != "full") begin
-            if (parts.size() != 2 || parts[0] != "rate") begin
-              fail($sformatf("bad pace '%s'", tokens[2]));
-            end
-            ctrl.rate = thousandths(parts[1]);
-            if (ctrl.rate == 0) fail("pace rate 0");
-          end
-          ctrl_cmds.push_back(ctrl);
+          cpr_tb_pkg::ctrl_cmds.push_back(pace_control(start, tokens[2]));
         end
 
         "ready": begin
           expect_count(tokens, 3, 3);
-          ctrl = new_control(start, CTRL_READY);
-          fields(tokens[2], parts);
-          case (parts[0])
-            "on":    if (parts.size() != 1) fail("'on' takes no argument");
-            "off": begin
-              if (parts.size() != 1) fail("'off' takes no argument");
-              ctrl.ready = READY_OFF;
-            end
-            "random": begin
-              if (parts.size() != 3) fail("random:PCT:SEED expected");
-              ctrl.ready   = READY_RANDOM;
-              ctrl.percent = int'(number(parts[1], 0, 100));
-              ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
-            end
-            "pattern": begin
-              if (parts.size() != 2 || parts[1].len() == 0 || parts[1].len() > PATTERN_MAX) begin
-                fail($sformatf("pattern:BITS expected, 1 to %0d bits", PATTERN_MAX));
-              end
-              ctrl.ready          = READY_PATTERN;
-              ctrl.pattern_length = parts[1].len();
-              for (int i = 0; i < parts[1].len(); i++) begin
-                if (parts[1][i] != "0" && parts[1][i] != "1") begin
-                  fail($sformatf("bad pattern '%s'", parts[1]));
-                end
-                ctrl.pattern[i] = (parts[1][i] == "1");
-              end
-            end
-            default: fail($sformatf("bad ready mode '%s'", tokens[2]));
-          endcase
-          ctrl_cmds.push_back(ctrl);
+          cpr_tb_pkg::ctrl_cmds.push_back(ready_control(start, tokens[2]));
         end
 
         "reset": begin
-          expect_count(tokens, 3, 3);
-          ctrl = new_control(start, CTRL_RESET);
-          ctrl.cycles = int'(number(tokens[2], 0, 1_000_000));
-          if (ctrl.cycles == 0) fail("reset of 0 cycles");
-          ctrl_cmds.push_back(ctrl);
+          cpr_tb_pkg::ctrl_cmds.push_back(reset_control(start, tokens));
           run_size    = RUN_RESET[1:0];
           run_version = RUN_RESET[15:8];
         end
 
-        "end": begin
-          expect_count(tokens, 2, 2);
-          if (!ended || start < end_time) end_time = start;
-          ended = 1;
-        end
+        "end": end_command(start, tokens);
 
         default: fail($sformatf("unknown command '%s'", tokens[1]));
       endcase
     end
-    $fclose(fd);
-
-    if (!ended) begin
-      cpr_tb_stim_pkg::stim_line = 0;
-      fail("no end command");
-    end
-
-    // Nothing after end is issued
-    dropped = 0;
-    while (packet_cmds.size() != 0 && packet_cmds[$].start > end_time) begin
-      void'(packet_cmds.pop_back());
-      dropped++;
-    end
-    while (cpr_tb_pkg::apb_cmds.size() != 0 && cpr_tb_pkg::apb_cmds[$].start > end_time) begin
-      void'(cpr_tb_pkg::apb_cmds.pop_back());
-      dropped++;
-    end
-
-    // Controls in time order, file order within a cycle
-    foreach (ctrl_cmds[i]) begin
-      if (ctrl_cmds[i].start > end_time) begin
-        dropped++;
-        continue;
-      end
-      position = sorted.size();
-      while (position > 0 && sorted[position-1].start > ctrl_cmds[i].start) position--;
-      sorted.insert(position, ctrl_cmds[i]);
-    end
-    ctrl_cmds = sorted;
-
-    $display("stimulus %s: %0d packets, %0d APB transfers, %0d controls, end at %0d%s", path,
-             packets, cpr_tb_pkg::apb_cmds.size(), ctrl_cmds.size(), end_time,
-             (dropped != 0) ? $sformatf(", %0d commands after end not issued", dropped) : "");
+    finish_stimulus(fd, packets);
   endfunction
 
 endpackage

@@ -81,7 +81,7 @@ package cpr_tb_pkg;
     READY_PATTERN
   } ready_mode_e;
 
-  localparam int PATTERN_BITS = 32;
+  localparam int PATTERN_BITS = 1024;
 
   // Pace rate 0 stands for full speed. A pattern holds its first bit in bit 0.
   typedef struct {
@@ -97,7 +97,24 @@ package cpr_tb_pkg;
     int                      cycles;
   } ctrl_cmd_t;
 
-  packet_cmd_t packet_cmds[PORTS][$];
+  // One packet as an AXI4-Stream source sends it. A pause holds tvalid low
+  // before payload beat pause_beat, and amplitude keeps the low bits of
+  // every sample part.
+  typedef struct {
+    int          start;
+    int          index;
+    beat_t       header;
+    int          total_beats;
+    int          keep_beat;
+    logic [31:0] keep_mask;
+    int          header_keep;
+    int          pause_beat;
+    int          pause_cycles;
+    int unsigned seed;
+    int          amplitude;
+  } source_cmd_t;
+
+  source_cmd_t source_cmds[PORTS][$];
   apb_cmd_t apb_cmds[$];
   ctrl_cmd_t ctrl_cmds[$];
   int end_time;
@@ -121,6 +138,28 @@ package cpr_tb_pkg;
     beat_t data;
     for (int w = 0; w < BEAT_BYTES / 4; w++) begin
       data[32*w+:32] = payload_word(seed, 32'(beat * (BEAT_BYTES / 4) + w));
+    end
+    return data;
+  endfunction
+
+  // Each 16-bit part keeps its low bits, sign-extended
+  function automatic logic [15:0] limit_part(logic [15:0] part, int amplitude);
+    logic [15:0] value;
+    value = part;
+    for (int b = amplitude; b < 16; b++) value[b] = part[amplitude-1];
+    return value;
+  endfunction
+
+  function automatic beat_t source_beat(source_cmd_t cmd, int beat);
+    beat_t        data;
+    logic  [31:0] word;
+    data = payload_beat(cmd.seed, beat);
+    if (cmd.amplitude < 16) begin
+      for (int w = 0; w < BEAT_BYTES / 4; w++) begin
+        word = data[32*w+:32];
+        data[32*w+:32] = {limit_part(word[31:16], cmd.amplitude),
+                          limit_part(word[15:0], cmd.amplitude)};
+      end
     end
     return data;
   endfunction

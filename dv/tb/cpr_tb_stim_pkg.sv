@@ -214,12 +214,200 @@ package cpr_tb_stim_pkg;
         port: 0,
         rate: 0,
         ready: READY_ON,
-        percent: 0,
+        percent: 100,
         seed: 0,
         pattern: '0,
         pattern_length: 0,
         cycles: 0
     };
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands shared by both testbenches
+  // ---------------------------------------------------------------------------
+  int last_apb;
+  bit ended;
+
+  function automatic void begin_stimulus(string path);
+    stim_path = path;
+    stim_line = 0;
+    last_apb  = 0;
+    ended     = 0;
+    end_time  = 0;
+  endfunction
+
+  // apb_write ADDR DATA [strb=S] and apb_read ADDR, from tokens[2]
+  function automatic apb_cmd_t apb_command(int start, string tokens[$], longint addr_limit);
+    apb_cmd_t apb;
+    string    key;
+    string    value;
+    apb.start = start;
+    apb.write = (tokens[1] == "apb_write");
+    apb.strb  = apb.write ? 4'hF : 4'h0;
+    apb.data  = '0;
+    if (apb.write) begin
+      expect_count(tokens, 4, 5);
+      apb.data = 32'(number(tokens[3], 1, 64'hFFFF_FFFF));
+      if (tokens.size() == 5) begin
+        key_value(tokens[4], key, value);
+        if (key != "strb") fail($sformatf("unknown write field '%s'", key));
+        apb.strb = 4'(number(value, 1, 15));
+      end
+    end else begin
+      expect_count(tokens, 3, 3);
+    end
+    apb.addr = 14'(number(tokens[2], 1, addr_limit));
+    if (start < last_apb) fail("APB commands must not go back in time");
+    last_apb = start;
+    return apb;
+  endfunction
+
+  // full, rate:GBPS or gaps:PCT:SEED
+  function automatic ctrl_cmd_t pace_control(int start, string mode);
+    ctrl_cmd_t ctrl;
+    string     parts[$];
+    ctrl = idle_control(start, CTRL_PACE);
+    fields(mode, parts);
+    if (parts[0] == "gaps") begin
+      if (parts.size() != 3) fail("gaps:PCT:SEED expected");
+      ctrl.kind    = CTRL_GAPS;
+      ctrl.percent = int'(number(parts[1], 0, 99));
+      ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
+    end else if (mode != "full") begin
+      if (parts.size() != 2 || parts[0] != "rate") fail($sformatf("bad pace '%s'", mode));
+      ctrl.rate = thousandths(parts[1]);
+      if (ctrl.rate == 0) fail("pace rate 0");
+    end
+    return ctrl;
+  endfunction
+
+  // on, off, random:PCT:SEED or pattern:BITS
+  function automatic ctrl_cmd_t ready_control(int start, string mode);
+    ctrl_cmd_t ctrl;
+    string     parts[$];
+    ctrl = idle_control(start, CTRL_READY);
+    fields(mode, parts);
+    case (parts[0])
+      "on": if (parts.size() != 1) fail("'on' takes no argument");
+      "off": begin
+        if (parts.size() != 1) fail("'off' takes no argument");
+        ctrl.ready = READY_OFF;
+      end
+      "random": begin
+        if (parts.size() != 3) fail("random:PCT:SEED expected");
+        ctrl.ready   = READY_RANDOM;
+        ctrl.percent = int'(number(parts[1], 0, 100));
+        ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
+      end
+      "pattern": begin
+        if (parts.size() != 2 || parts[1].len() == 0 || parts[1].len() > PATTERN_BITS) begin
+          fail($sformatf("pattern:BITS expected, 1 to %0d bits", PATTERN_BITS));
+        end
+        ctrl.ready          = READY_PATTERN;
+        ctrl.pattern_length = parts[1].len();
+        for (int i = 0; i < parts[1].len(); i++) begin
+          if (parts[1][i] != "0" && parts[1][i] != "1") fail($sformatf("bad pattern '%s'", parts[1]));
+          ctrl.pattern[i] = (parts[1][i] == "1");
+        end
+      end
+      default: fail($sformatf("bad ready mode '%s'", mode));
+    endcase
+    return ctrl;
+  endfunction
+
+  function automatic ctrl_cmd_t reset_control(int start, string tokens[$]);
+    ctrl_cmd_t ctrl;
+    expect_count(tokens, 3, 3);
+    ctrl = idle_control(start, CTRL_RESET);
+    ctrl.cycles = int'(number(tokens[2], 0, 1_000_000));
+    if (ctrl.cycles == 0) fail("reset of 0 cycles");
+    return ctrl;
+  endfunction
+
+  function automatic void end_command(int start, string tokens[$]);
+    expect_count(tokens, 2, 2);
+    if (!ended || start < end_time) end_time = start;
+    ended = 1;
+  endfunction
+
+  // Nothing after end is issued, and controls run in time order, file order
+  // within a cycle
+  function automatic void finish_stimulus(int fd, int packets);
+    int        dropped;
+    int        position;
+    ctrl_cmd_t sorted[$];
+
+    $fclose(fd);
+    if (!ended) begin
+      stim_line = 0;
+      fail("no end command");
+    end
+
+    dropped = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      while (source_cmds[p].size() != 0 && source_cmds[p][$].start > end_time) begin
+        void'(source_cmds[p].pop_back());
+        dropped++;
+      end
+    end
+    while (apb_cmds.size() != 0 && apb_cmds[$].start > end_time) begin
+      void'(apb_cmds.pop_back());
+      dropped++;
+    end
+
+    foreach (ctrl_cmds[i]) begin
+      if (ctrl_cmds[i].start > end_time) begin
+        dropped++;
+        continue;
+      end
+      position = sorted.size();
+      while (position > 0 && sorted[position-1].start > ctrl_cmds[i].start) position--;
+      sorted.insert(position, ctrl_cmds[i]);
+    end
+    ctrl_cmds = sorted;
+
+    $display("stimulus %s: %0d packets, %0d APB transfers, %0d controls, end at %0d%s", stim_path,
+             packets, apb_cmds.size(), ctrl_cmds.size(), end_time,
+             (dropped != 0) ? $sformatf(", %0d commands after end not issued", dropped) : "");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Router stimulus
+  // ---------------------------------------------------------------------------
+  // Beats on the wire from the run size and the injected error
+  function automatic source_cmd_t router_source(packet_cmd_t packet);
+    source_cmd_t cmd;
+    int          payload;
+    payload          = payload_beats(packet.size);
+    cmd.start        = packet.start;
+    cmd.index        = packet.index;
+    cmd.header       = input_header(packet);
+    cmd.total_beats  = 1 + payload;
+    cmd.keep_beat    = -1;
+    cmd.keep_mask    = 32'h1;
+    cmd.header_keep  = packet.header_keep;
+    cmd.pause_beat   = -1;
+    cmd.pause_cycles = 0;
+    cmd.seed         = packet.seed;
+    cmd.amplitude    = 16;
+    case (packet.err)
+      ERR_TRUNCATE: begin
+        if (packet.err_arg >= payload) begin
+          fail($sformatf("truncate:%0d needs a payload of more than %0d beats", packet.err_arg,
+                         packet.err_arg));
+        end
+        cmd.total_beats = 1 + packet.err_arg;
+      end
+      ERR_OVERSIZE: cmd.total_beats = 1 + payload + packet.err_arg;
+      ERR_KEEP: begin
+        if (packet.err_arg >= payload) begin
+          fail($sformatf("keep:%0d is past the payload of %0d beats", packet.err_arg, payload));
+        end
+        cmd.keep_beat = 1 + packet.err_arg;
+      end
+      default: ;
+    endcase
+    return cmd;
   endfunction
 
   // Packets take the run size and version of the last RUN write before them
@@ -231,34 +419,23 @@ package cpr_tb_stim_pkg;
     logic        [7:0] run_version;
     string             line;
     string             tokens      [    $];
-    string             parts       [    $];
-    string             key;
-    string             value;
     int                start;
     int                port;
     int                packets;
-    int                dropped;
-    bit                ended;
     int                last_packet [PORTS];
-    int                last_apb;
     apb_cmd_t          apb;
     ctrl_cmd_t         ctrl;
     packet_cmd_t       packet;
-    ctrl_cmd_t         sorted      [    $];
 
-    stim_path = path;
-    stim_line = 0;
+    begin_stimulus(path);
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $fatal(1, "stimulus file '%s' cannot be opened", path);
     end
 
-    packets  = 0;
+    packets     = 0;
     run_size    = RUN_RESET[1:0];
     run_version = RUN_RESET[15:8];
-    ended    = 0;
-    end_time = 0;
-    last_apb = 0;
     foreach (last_packet[i]) last_packet[i] = 0;
 
     while ($fgets(
@@ -272,24 +449,7 @@ package cpr_tb_stim_pkg;
 
       case (tokens[1])
         "apb_write", "apb_read": begin
-          apb.start = start;
-          apb.write = (tokens[1] == "apb_write");
-          apb.strb  = apb.write ? 4'hF : 4'h0;
-          apb.data  = '0;
-          if (apb.write) begin
-            expect_count(tokens, 4, 5);
-            apb.data = 32'(number(tokens[3], 1, 64'hFFFF_FFFF));
-            if (tokens.size() == 5) begin
-              key_value(tokens[4], key, value);
-              if (key != "strb") fail($sformatf("unknown write field '%s'", key));
-              apb.strb = 4'(number(value, 1, 15));
-            end
-          end else begin
-            expect_count(tokens, 3, 3);
-          end
-          apb.addr = 14'(number(tokens[2], 1, 16'h3FFF));
-          if (start < last_apb) fail("APB commands must not go back in time");
-          last_apb = start;
+          apb = apb_command(start, tokens, 16'h3FFF);
           apb_cmds.push_back(apb);
           if (apb.write && apb.addr == ADDR_RUN) begin
             if (apb.strb[0]) run_size = apb.data[1:0];
@@ -321,117 +481,36 @@ package cpr_tb_stim_pkg;
           packet.version = run_version;
           if (start < last_packet[port]) fail("packets of one input must not go back in time");
           last_packet[port] = start;
-          packet_cmds[port].push_back(packet);
+          source_cmds[port].push_back(router_source(packet));
           packets++;
         end
 
         "pace": begin
           expect_count(tokens, 4, 4);
-          ctrl = idle_control(start, CTRL_PACE);
+          ctrl = pace_control(start, tokens[3]);
           ctrl.port = int'(number(tokens[2], 0, LAST_PORT));
-          fields(tokens[3], parts);
-          if (parts[0] == "gaps") begin
-            if (parts.size() != 3) fail("gaps:PCT:SEED expected");
-            ctrl.kind    = CTRL_GAPS;
-            ctrl.percent = int'(number(parts[1], 0, 99));
-            ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
-          end else if (tokens[3] != "full") begin
-            if (parts.size() != 2 || parts[0] != "rate")
-              fail($sformatf("bad pace '%s'", tokens[3]));
-            ctrl.rate = thousandths(parts[1]);
-            if (ctrl.rate == 0) fail("pace rate 0");
-          end
           ctrl_cmds.push_back(ctrl);
         end
 
         "ready": begin
           expect_count(tokens, 4, 4);
-          ctrl = idle_control(start, CTRL_READY);
-          ctrl.port    = int'(number(tokens[2], 0, LAST_PORT));
-          ctrl.percent = 100;
-          fields(tokens[3], parts);
-          case (parts[0])
-            "on":  if (parts.size() != 1) fail("'on' takes no argument");
-            "off": begin
-              if (parts.size() != 1) fail("'off' takes no argument");
-              ctrl.ready = READY_OFF;
-            end
-            "random": begin
-              if (parts.size() != 3) fail("random:PCT:SEED expected");
-              ctrl.ready   = READY_RANDOM;
-              ctrl.percent = int'(number(parts[1], 0, 100));
-              ctrl.seed    = 32'(number(parts[2], 0, 64'hFFFF_FFFF));
-            end
-            "pattern": begin
-              if (parts.size() != 2 || parts[1].len() == 0 || parts[1].len() > PATTERN_BITS)
-                fail($sformatf("pattern:BITS expected, 1 to %0d bits", PATTERN_BITS));
-              ctrl.ready          = READY_PATTERN;
-              ctrl.pattern_length = parts[1].len();
-              for (int i = 0; i < parts[1].len(); i++) begin
-                if (parts[1][i] != "0" && parts[1][i] != "1")
-                  fail($sformatf("bad pattern '%s'", parts[1]));
-                ctrl.pattern[i] = (parts[1][i] == "1");
-              end
-            end
-            default: fail($sformatf("bad ready mode '%s'", tokens[3]));
-          endcase
+          ctrl = ready_control(start, tokens[3]);
+          ctrl.port = int'(number(tokens[2], 0, LAST_PORT));
           ctrl_cmds.push_back(ctrl);
         end
 
         "reset": begin
-          expect_count(tokens, 3, 3);
-          ctrl = idle_control(start, CTRL_RESET);
-          ctrl.cycles = int'(number(tokens[2], 0, 1_000_000));
-          if (ctrl.cycles == 0) fail("reset of 0 cycles");
-          ctrl_cmds.push_back(ctrl);
+          ctrl_cmds.push_back(reset_control(start, tokens));
           run_size    = RUN_RESET[1:0];
           run_version = RUN_RESET[15:8];
         end
 
-        "end": begin
-          expect_count(tokens, 2, 2);
-          if (!ended || start < end_time) end_time = start;
-          ended = 1;
-        end
+        "end": end_command(start, tokens);
 
         default: fail($sformatf("unknown command '%s'", tokens[1]));
       endcase
     end
-    $fclose(fd);
-
-    if (!ended) begin
-      stim_line = 0;
-      fail("no end command");
-    end
-
-    // Nothing after end is issued
-    dropped = 0;
-    for (int p = 0; p < PORTS; p++) begin
-      while (packet_cmds[p].size() != 0 && packet_cmds[p][$].start > end_time) begin
-        void'(packet_cmds[p].pop_back());
-        dropped++;
-      end
-    end
-    while (apb_cmds.size() != 0 && apb_cmds[$].start > end_time) begin
-      void'(apb_cmds.pop_back());
-      dropped++;
-    end
-
-    // Controls in time order, file order within a cycle
-    foreach (ctrl_cmds[i]) begin
-      if (ctrl_cmds[i].start > end_time) begin
-        dropped++;
-        continue;
-      end
-      port = sorted.size();
-      while (port > 0 && sorted[port-1].start > ctrl_cmds[i].start) port--;
-      sorted.insert(port, ctrl_cmds[i]);
-    end
-    ctrl_cmds = sorted;
-
-    $display("stimulus %s: %0d packets, %0d APB transfers, %0d controls, end at %0d%s", path,
-             packets, apb_cmds.size(), ctrl_cmds.size(), end_time, (dropped != 0) ? $sformatf
-             (", %0d commands after end not issued", dropped) : "");
+    finish_stimulus(fd, packets);
   endfunction
 
 endpackage

@@ -4,12 +4,8 @@
 
 module tb_fdw_top;
 
-  import cpr_tb_pkg::beat_t;
-  import cpr_tb_pkg::ready_mode_e;
-  import cpr_tb_pkg::READY_ON;
-  import cpr_tb_pkg::log_line;
-  import cpr_tb_pkg::violation;
-  import cpr_fdw_tb_pkg::*;
+  import cpr_tb_pkg::*;
+  import cpr_fdw_tb_pkg::read_stimulus;
 
   localparam int RESET_CYCLES = 32;
   localparam int DRAIN_DEFAULT = 2_000;
@@ -90,7 +86,7 @@ module tb_fdw_top;
   ready_mode_e                   ready_mode;
   int                            ready_percent;
   logic        [           31:0] ready_seed;
-  logic        [PATTERN_MAX-1:0] ready_pattern;
+  logic        [PATTERN_BITS-1:0] ready_pattern;
   int                            ready_length;
   logic                          ready_load;
 
@@ -168,7 +164,10 @@ module tb_fdw_top;
   logic apb_completed;
   logic apb_pending;
 
-  cpr_fdw_axis_source u_source (
+  cpr_axis_source #(
+      .PORT       (0),
+      .SINGLE_PORT(1)
+  ) u_source (
       .clk             (clk),
       .cycle           (cycle),
       .reset_begin_next(reset_begin_next),
@@ -186,7 +185,10 @@ module tb_fdw_top;
       .packets_sent    (source_packets)
   );
 
-  cpr_fdw_axis_sink u_sink (
+  cpr_axis_sink #(
+      .PORT       (0),
+      .SINGLE_PORT(1)
+  ) u_sink (
       .clk             (clk),
       .rst_n           (rst_n),
       .cycle           (cycle),

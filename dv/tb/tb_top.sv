@@ -191,6 +191,7 @@ module tb_top;
         .clk             (clk),
         .rst_n           (rst_n),
         .cycle           (cycle),
+        .dump            (1'b0),
         .ready_mode      (ready_mode[p]),
         .ready_percent   (ready_percent[p]),
         .ready_seed      (ready_seed[p]),
