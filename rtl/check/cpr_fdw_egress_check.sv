@@ -10,6 +10,11 @@ module cpr_fdw_egress_check
     input size_code_e size,
 
     input logic in_ready,
+    input logic first_beat_ready,
+
+    input logic push,
+    input logic push_header,
+    input logic push_last,
 
     input logic  tvalid,
     input logic  tready,
@@ -53,6 +58,68 @@ module cpr_fdw_egress_check
       beat_count    <= tlast ? 0 : beat_count + 1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Gap-free packets
+  // ---------------------------------------------------------------------------
+  // A packet whose beats entered the data FIFO in consecutive cycles, which
+  // is the case for every accepted packet whose input had no gap, is marked
+  // here and checked at the output in the order the packets leave.
+  localparam int MARK_DEPTH = 16;
+  localparam int MARK_BITS = $clog2(MARK_DEPTH);
+
+  logic [MARK_DEPTH-1:0] mark;
+  logic [ MARK_BITS-1:0] mark_write;
+  logic [ MARK_BITS-1:0] mark_read;
+  logic [ MARK_BITS-1:0] push_slot;
+  logic [ MARK_BITS-1:0] out_slot;
+  logic                  push_open;
+  logic                  out_open;
+
+  // A mark is cleared at the first cycle without a push inside its packet,
+  // which comes before any output gap that it causes.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_write <= '0;
+      mark_read  <= '0;
+      push_slot  <= '0;
+      out_slot   <= '0;
+      push_open  <= 1'b0;
+      out_open   <= 1'b0;
+    end else begin
+      if (push && push_header) begin
+        push_open        <= 1'b1;
+        push_slot        <= mark_write;
+        mark[mark_write] <= 1'b1;
+        mark_write       <= mark_write + 1'b1;
+      end else if (push && push_last) begin
+        push_open <= 1'b0;
+      end else if (push_open && !push) begin
+        mark[push_slot] <= 1'b0;
+      end
+
+      if (output_taken && expect_header) begin
+        out_open  <= 1'b1;
+        out_slot  <= mark_read;
+        mark_read <= mark_read + 1'b1;
+      end else if (output_taken && tlast) begin
+        out_open <= 1'b0;
+      end
+    end
+  end
+
+  a_header_waits_for_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && expect_header |-> first_beat_ready);
+
+  a_gap_free_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_open && mark[out_slot] && $past(
+      tready
+  ) |-> tvalid);
+
+  a_marks_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      MARK_BITS'(mark_write - mark_read) != MARK_BITS'(MARK_DEPTH - 1));
 
   // ---------------------------------------------------------------------------
   // Reset

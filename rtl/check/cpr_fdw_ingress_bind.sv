@@ -11,6 +11,9 @@ bind cpr_fdw_ingress cpr_fdw_ingress_check #(
     .s_axis_tvalid   (s_axis_tvalid),
     .s_axis_tready   (s_axis_tready),
     .s_axis_tlast    (s_axis_tlast),
+    .input_stop_limit(input_stop_limit),
+    .stop            (stop),
+    .enter_valid     (enter_valid),
     .lookup_req_valid(lookup.req_valid),
     .lookup_rsp_valid(lookup.rsp_valid),
     .beat_valid      (beat.valid),
@@ -32,5 +35,6 @@ bind cpr_fdw_ingress cpr_fdw_ingress_check #(
     .seq_error       (seq_error),
     .unmapped        (unmapped),
     .stale           (stale),
+    .input_stop      (input_stop),
     .idle            (idle)
 );

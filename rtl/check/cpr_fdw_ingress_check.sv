@@ -15,6 +15,10 @@ module cpr_fdw_ingress_check
     input logic s_axis_tready,
     input logic s_axis_tlast,
 
+    input input_stop_t input_stop_limit,
+    input logic        stop,
+    input logic        enter_valid,
+
     input logic lookup_req_valid,
     input logic lookup_rsp_valid,
 
@@ -40,6 +44,7 @@ module cpr_fdw_ingress_check
     input logic seq_error,
     input logic unmapped,
     input logic stale,
+    input logic input_stop,
     input logic idle
 );
 
@@ -60,6 +65,59 @@ module cpr_fdw_ingress_check
   assign payload_beats = 1 << payload_log2(size);
   assign input_taken   = s_axis_tvalid && s_axis_tready;
   assign header_taken  = input_taken && expect_header;
+
+  // ---------------------------------------------------------------------------
+  // Input stop reference
+  // ---------------------------------------------------------------------------
+  // The wait count is kept here from the input pins alone. It restarts at
+  // every beat taken and holds while tready is low.
+  logic        packet_open;
+  logic        stop_tail;
+  int unsigned open_beats;
+  int unsigned wait_cycles;
+  int unsigned pad_left;
+  logic        input_waiting;
+  logic        limit_reached;
+
+  assign input_waiting = packet_open && s_axis_tready && !s_axis_tvalid;
+  assign limit_reached = (input_stop_limit != '0) && (wait_cycles + 1 >= 32'(input_stop_limit));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open <= 1'b0;
+      stop_tail   <= 1'b0;
+      open_beats  <= 0;
+      wait_cycles <= 0;
+      pad_left    <= 0;
+    end else begin
+      if (header_taken) begin
+        packet_open <= !s_axis_tlast;
+        open_beats  <= 0;
+        wait_cycles <= 0;
+      end else if (packet_open && input_taken) begin
+        packet_open <= !s_axis_tlast && (open_beats + 1 < payload_beats);
+        open_beats  <= open_beats + 1;
+        wait_cycles <= 0;
+      end else if (packet_open && stop) begin
+        packet_open <= 1'b0;
+        wait_cycles <= 0;
+      end else if (input_waiting) begin
+        wait_cycles <= wait_cycles + 1;
+      end
+
+      if (stop) begin
+        stop_tail <= 1'b1;
+        pad_left  <= payload_beats - open_beats;
+      end else begin
+        if (stop_tail && input_taken && s_axis_tlast) begin
+          stop_tail <= 1'b0;
+        end
+        if (pad_left != 0 && enter_valid) begin
+          pad_left <= pad_left - 1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Reference state
@@ -182,6 +240,40 @@ module cpr_fdw_ingress_check
   a_header_between_packets :
   assert property (@(posedge clk) disable iff (!rst_n)
       fifo_push && fifo_push_header |-> descriptor_count == 0);
+
+  // ---------------------------------------------------------------------------
+  // Input stop limit
+  // ---------------------------------------------------------------------------
+  // A packet is stopped exactly when its wait count reaches the limit, so a
+  // stalled output, which holds tready low, never stops it.
+  a_stop_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) stop == (input_waiting && limit_reached));
+
+  a_stop_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> s_axis_tready && !s_axis_tvalid);
+
+  a_stop_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> input_stop == $past(stop));
+
+  // The zero beats enter one per cycle while the credit has room, so the
+  // packet's input ends within P cycles of the stop at an output that moves.
+  a_stop_pads_at_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pad_left != 0 && 32'(occupancy) < DATA_FIFO_DEPTH |-> enter_valid);
+
+  a_stop_ready_low_while_padding :
+  assert property (@(posedge clk) disable iff (!rst_n) pad_left != 0 |-> !s_axis_tready);
+
+  // The late tail is taken at full rate and never enters the delay line
+  a_tail_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_tail && pad_left == 0 |-> s_axis_tready);
+
+  a_tail_not_entered :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_tail && pad_left == 0 |-> !enter_valid);
+
+  a_no_header_in_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_tail |-> !header_taken);
 
   // ---------------------------------------------------------------------------
   // Events
