@@ -284,11 +284,11 @@ module cpr_fdw_ingress
       occupancy <= occupancy + occupancy_t'(enter_valid) - occupancy_t'(fifo_pop)
           - occupancy_t'(fifo_drop);
       case (frame_state_next)
-        FRAME_PAD:      input_ready <= 1'b0;
-        FRAME_STOP_PAD: input_ready <= 1'b0;
-        FRAME_DISCARD:  input_ready <= 1'b1;
+        FRAME_PAD:     input_ready <= 1'b0;
+        FRAME_DISCARD: input_ready <= 1'b1;
         default: begin
-          input_ready <= 32'(occupancy) + 32'(enter_valid) < DATA_FIFO_DEPTH;
+          input_ready <= (frame_state_next != FRAME_STOP_PAD)
+                      && (32'(occupancy) + 32'(enter_valid) < DATA_FIFO_DEPTH);
         end
       endcase
     end
@@ -441,12 +441,11 @@ module cpr_fdw_ingress
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      packet_in  <= 1'b0;
-      malformed  <= 1'b0;
-      seq_error  <= 1'b0;
-      unmapped   <= 1'b0;
-      stale      <= 1'b0;
-      input_stop <= 1'b0;
+      packet_in <= 1'b0;
+      malformed <= 1'b0;
+      seq_error <= 1'b0;
+      unmapped  <= 1'b0;
+      stale     <= 1'b0;
     end else begin
       packet_in <= stage_valid[0] && stage_tag[0].header;
       malformed <= (decide_header && !decide_tag.header_ok) ||
@@ -454,6 +453,13 @@ module cpr_fdw_ingress
       seq_error <= decide_answer && lookup.rsp_result == LOOKUP_SEQ_ERROR;
       unmapped <= decide_answer && lookup.rsp_result == LOOKUP_UNMAPPED;
       stale <= decide_answer && lookup.rsp_result == LOOKUP_STALE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_stop <= 1'b0;
+    end else begin
       input_stop <= stop;
     end
   end
