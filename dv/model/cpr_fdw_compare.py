@@ -13,6 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from cpr_fdw_files import PAYLOAD_BEATS, StimulusError, parse_log, parse_stimulus  # noqa: E402
 from cpr_fdw_model import Engine, record_text  # noqa: E402
+from cpr_fdw_stim import COMMITS_SHORT, LOAD_SHORT_PACKETS  # noqa: E402
 
 CYCLE_HZ = 64e6
 
@@ -248,6 +249,125 @@ def compare_inputs(engine, commands, packets, log, results):
 
 
 # -----------------------------------------------------------------------------
+# Rules of the ports checked in every test
+# -----------------------------------------------------------------------------
+def check_gap_free(engine, matched, log, results):
+    """A packet whose input had no cycle without a beat, header to tlast,
+    leaves with tvalid high after every cycle with tready high (Weighting
+    Engine Interface Specification, section 3.3)."""
+    checked = failed = 0
+    for expected in engine.expected:
+        record = matched.get(id(expected))
+        if (record is None or record.cut or expected.last_cycle < 0 or expected.stop
+                or expected.packet.index in log.waits):
+            continue
+        checked += 1
+        gaps = log.output_gaps.get(record.first, 0)
+        if gaps:
+            failed += 1
+        results.check(gaps == 0, f"{expected.packet.name()}: input without gaps, output header at "
+                      f"{record.first} with {gaps} cycles of tvalid low (section 3.3)", "gap-free")
+    results.figure(f"gap-free: {checked} packets with gap-free input, {failed} left with gaps")
+
+
+def check_input_holds(engine, log, results):
+    """With the output surely ready, s_axis_tready is low only while a
+    truncated or stopped packet completes, for at most P + 2 cycles
+    (section 3.2)."""
+    margin = 300
+    ends = []
+    for expected in engine.expected:
+        view = getattr(expected, "view", None)
+        if view is None or expected.last_cycle < 0:
+            continue
+        beats = view.words.shape[0]
+        if expected.stop:
+            ends.append((expected.stop[0], beats))
+        elif view.beats_sent < beats:
+            ends.append((expected.last_cycle, beats))
+    ends.sort()
+    starts = [start for start, _ in log.resets] + [0]
+    ready = engine.ready
+    checked = 0
+    longest = 0
+    for first, last in log.holds:
+        if any(0 <= first - start <= 4 for start in starts + [end for _, end in log.resets]):
+            continue
+        if ready.next_window(first - margin, last - first + margin) != first - margin:
+            continue
+        checked += 1
+        length = last - first + 1
+        longest = max(longest, length)
+        cause = [(end, beats) for end, beats in ends if end < first <= end + beats + 2]
+        results.check(bool(cause), f"s_axis_tready low from {first} to {last} with the output "
+                      "ready and no truncated or stopped packet before it (section 3.2)", "holds")
+        if cause:
+            end, beats = cause[-1]
+            results.check(last <= end + beats + 2 and length <= beats + 2,
+                          f"s_axis_tready low from {first} to {last} after a packet completed at "
+                          f"{end}, above P + 2 = {beats + 2} cycles (section 3.2)", "holds")
+    results.figure(f"input holds with the output ready: {checked}, longest {longest} cycles")
+
+
+def check_done_with_busy(engine, log, results):
+    """STATUS.busy clears on the edge that sets the commit done cause, so a
+    read that sees busy clear is followed by reads of the cause set, and a
+    read of the cause set by reads of busy clear (section 7.4). A commit is
+    judged only when the cause was cleared after the previous commit was
+    seen done, because the cause is sticky."""
+    since = None          # cycle of the accepted commit under watch
+    busy_clear = None
+    cause_set = None
+    leftover = False      # the cause of an earlier commit may still be set
+    seen_done = True
+    checked = 0
+    resets = sorted(start for start, _ in log.resets)
+    position = 0
+    for record in log.apb:
+        while position < len(resets) and resets[position] <= record.cycle:
+            since = busy_clear = cause_set = None
+            leftover, seen_done = False, True
+            position += 1
+        address = record.address & 0xFFC
+        if record.write and address == 0x024 and record.data & 1 and not record.error:
+            since, busy_clear, cause_set = record.cycle, None, None
+            leftover = leftover or not seen_done
+            seen_done = False
+            if leftover:
+                since = None
+            leftover = True
+            continue
+        if record.write and address == 0x040 and record.data & 1:
+            if seen_done:
+                leftover = False
+            since = busy_clear = cause_set = None
+            continue
+        if record.write or record.error:
+            continue
+        if address == 0x028 and not record.data & 1:
+            seen_done = True
+        if address == 0x040 and record.data & 1:
+            seen_done = True
+        if since is None:
+            continue
+        if address == 0x028:
+            if not record.data & 1:
+                busy_clear = busy_clear or record.cycle
+            elif cause_set is not None:
+                results.fail(f"{record_text(record)}: busy set after the commit done cause was "
+                             f"read set at {cause_set} (section 7.4)", "done and busy")
+        elif address == 0x040:
+            if record.data & 1:
+                cause_set = cause_set or record.cycle
+            if busy_clear is not None:
+                checked += 1
+                results.check(record.data & 1, f"{record_text(record)}: commit done cause clear "
+                              f"after busy was read clear at {busy_clear} (section 7.4)",
+                              "done and busy")
+    results.figure(f"done and busy: {checked} reads of the cause after busy was seen clear")
+
+
+# -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
 def bursts(engine):
@@ -303,7 +423,7 @@ def target_latency(engine, matched, results):
                       f"cycles, above {LATENCY_CYCLES}")
 
 
-def target_load(engine, matched, results):
+def target_load(engine, matched, results, wanted=LOAD_PACKETS):
     taken = sorted(e.header_cycle for e in engine.expected)
     full = [e for e in engine.expected if PAYLOAD_BEATS[e.run & 3] == 32]
     exact = sum(1 for e in full if id(e) in matched and not matched[id(e)].cut
@@ -314,14 +434,13 @@ def target_load(engine, matched, results):
         cycles = (taken[-1] - taken[0]) / (len(taken) - 1)
         gbps = 33 * 256 * CYCLE_HZ / cycles / 1e9
     results.figure(f"load: {len(full)} packets of 1,024 bytes at {gbps:.3f} Gb/s, {exact} exact, "
-                   f"{lost} not sent, target {LOAD_PACKETS} at {LOAD_GBPS} Gb/s, all exact")
-    results.check(len(full) >= LOAD_PACKETS, f"load: {len(full)} packets taken, below "
-                  f"{LOAD_PACKETS}")
+                   f"{lost} not sent, target {wanted} at {LOAD_GBPS} Gb/s, all exact")
+    results.check(len(full) >= wanted, f"load: {len(full)} packets taken, below {wanted}")
     results.check(gbps >= LOAD_GBPS * 0.999, f"load: {gbps:.3f} Gb/s below {LOAD_GBPS}")
     results.check(lost == 0 and exact == len(full), f"load: {len(full) - exact} packets not exact")
 
 
-def target_commits(engine, matched, results):
+def target_commits(engine, matched, results, wanted=COMMITS):
     accepted = len(engine.commit_log)
     refused = sum(1 for e in engine.apb if e.record.write and e.record.address == 0x024
                   and e.record.error)
@@ -332,8 +451,8 @@ def target_commits(engine, matched, results):
     epochs = len({e.epoch for e in out})
     results.figure(f"commits: {accepted} accepted, {refused} refused, {epochs} epochs seen at "
                    f"the output, {stale} stale drops, {exact} of {len(out)} packets exact, "
-                   f"target {COMMITS} commits")
-    results.check(accepted >= COMMITS, f"commits: {accepted} commits, below {COMMITS}")
+                   f"target {wanted} commits")
+    results.check(accepted >= wanted, f"commits: {accepted} commits, below {wanted}")
     results.check(exact == len(out), f"commits: {len(out) - exact} packets not exact")
 
 
@@ -360,12 +479,60 @@ def cover_commit_offsets(engine, matched, results):
         results.check(covered[offset] > 0, f"commit offsets: no commit at offset {offset:+d}")
 
 
+def target_clear_race(engine, matched, results):
+    """The counter clear and the W1C of the cause are swept over one offset
+    range against the sequence error's lookup. A clear on the edge of the
+    event loses it and a W1C on that edge leaves the cause set (section 7.5),
+    so the last W1C offset that leaves the cause set is one past the last
+    clear offset that keeps the count."""
+    errors = [e.header_cycle for e in engine.expected if e.fate == "sequence"]
+    sweeps = {"cause": {}, "counter": {}}
+    pending = None
+    for record in engine.log.apb:
+        address = record.address & 0xFFC
+        if record.write and address == 0x040:
+            pending = ("cause", record.cycle) if record.data == 1 << 4 else None
+        elif record.write and address == 0x10C:
+            pending = ("counter", record.cycle)
+        elif not record.write and pending is not None and address in (0x040, 0x10C):
+            kind, cycle = pending
+            header = min(errors, key=lambda h: abs(h - cycle)) if errors else None
+            if header is not None:
+                value = (record.data >> 4 & 1) if kind == "cause" else record.data
+                sweeps[kind][cycle - header] = value
+            pending = None
+    text = "; ".join(f"{kind} " + " ".join(f"{k:+d}:{v}" for k, v in sorted(sweep.items()))
+                     for kind, sweep in sweeps.items())
+    results.figure(f"clear race: write edge minus header edge, value read after: {text}")
+    kept = [k for k, v in sweeps["counter"].items() if v == 1]
+    lost = [k for k, v in sweeps["counter"].items() if v == 0]
+    still = [k for k, v in sweeps["cause"].items() if v == 1]
+    gone = [k for k, v in sweeps["cause"].items() if v == 0]
+    results.check(kept and lost and still and gone, "clear race: a sweep does not straddle the "
+                  "event")
+    if kept and lost and still and gone:
+        results.check(max(kept) < min(lost) and max(still) < min(gone),
+                      "clear race: outcomes not ordered by offset")
+        results.check(max(still) == max(kept) + 1,
+                      f"clear race: last W1C offset leaving the cause set {max(still):+d}, last "
+                      f"clear offset keeping the count {max(kept):+d}, expected one apart "
+                      "(section 7.5)")
+
+
 # Points the stimulus of a test must reach, as the model saw them
 COVER = {
     "fdw_rebase": ["re-base of an armed commit behind sequence errors",
                    "idle retirement behind sequence errors", "re-base behind H"],
     "fdw_stale": ["idle retirement barred by d(B, H) > 1",
                   "lookup on the edge the idle count reaches IDLE"],
+    "fdw_input_stop": ["packet stopped by the input stop limit",
+                       "wait one cycle short of the input stop limit",
+                       "input stop limit changed while a packet waits",
+                       "tail of a stopped packet after the stop"],
+    "fdw_stop_commit": ["packet stopped by the input stop limit",
+                        "tail of a stopped packet after the stop"],
+    "fdw_idle_arm": ["idle count at IDLE before the arm"],
+    "fdw_read_swap": ["active read across a swap"],
     "fdw_apb_rules": ["commit refused more than J ahead", "re-base of an armed commit",
                       "JUMP out of range", "LAG out of range", "unlisted address",
                       "counter clear without all strobes", "COMMAND with bit 0 clear"],
@@ -393,7 +560,10 @@ TARGETS = {
     "fdw_latency": [target_latency],
     "fdw_load": [target_load],
     "fdw_commits": [target_commits],
+    "fdw_load_short": [lambda e, m, r: target_load(e, m, r, LOAD_SHORT_PACKETS)],
+    "fdw_commits_short": [lambda e, m, r: target_commits(e, m, r, COMMITS_SHORT)],
     "fdw_commit_offsets": [cover_commit_offsets],
+    "fdw_clear_race": [target_clear_race],
 }
 
 
@@ -438,6 +608,9 @@ def main():
     matched = compare_packets(engine, log, results)
     compare_apb(engine, results)
     compare_irq(engine, log, results)
+    check_gap_free(engine, matched, log, results)
+    check_input_holds(engine, log, results)
+    check_done_with_busy(engine, log, results)
     for target in TARGETS.get(arguments.name, []):
         target(engine, matched, results)
     cover_points(arguments.name, engine, log, results)
