@@ -281,7 +281,9 @@ stopped at the end of its next waiting cycle.
 
 A stopped packet's input is complete once its zero beats have entered the
 engine. For the locked registers (section 9.4) it stays held until the
-tlast of its discarded tail is taken, as an oversized packet does.
+tlast of its discarded tail is taken, as an oversized packet does. A reset
+forgets the stopped packet, so a tail that comes after a reset is taken as
+a new packet whose first beat is a header (section 10).
 
 6 Weights
 =========
