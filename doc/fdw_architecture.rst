@@ -42,11 +42,12 @@ cpr_fdw_egress    header rewrite, output register, skid        two beats        
 cpr_fdw_ctrl      registers, counters, interrupt               none                      none
 ================  ===========================================  ========================  =======
 
-A header passes the lanes without a weight, so its latency is that of the
-ingress, the lanes and the egress, 10 cycles plus the output register. The
-weight path takes 14 cycles from descriptor to weight at the FIFO output and
-sets the latency of the first payload beat, which the data FIFO of 32 beats
-covers with room for the input credit.
+A header passes the lanes without a weight, in 10 cycles plus the output
+register, and then waits in the egress until its first payload beat has
+left the lanes (section 2.5). The weight path takes 14 cycles from
+descriptor to weight at the FIFO output and sets the latency of that beat,
+so the header leaves 24 cycles after it was taken (fdw_latency). The data
+FIFO of 32 beats covers the weight path with room for the input credit.
 
 Wide registers load only with a valid beat or a valid request, and synthesis
 turns every load enable of 8 bits or more into a clock gate, so an idle or
@@ -98,15 +99,16 @@ unmapped, is not written, and neither is any beat up to its last payload beat.
 A framing state machine at the input assigns every beat its place in the
 packet before the beat enters the delay line. Its states are listed below.
 
-=======  ======================================================================
-State    Behaviour
-=======  ======================================================================
-HEADER   the next beat is a header, tlast on it starts PAD with P zero beats
-PAYLOAD  payload beat b, tlast before b = P - 1 starts PAD, no tlast on
-         b = P - 1 starts DISCARD
-PAD      tready low, one zero beat enters per cycle while credit allows
-DISCARD  tready high, beats are taken and do not enter the delay line
-=======  ======================================================================
+========  =====================================================================
+State     Behaviour
+========  =====================================================================
+HEADER    the next beat is a header, tlast on it starts PAD with P zero beats
+PAYLOAD   payload beat b, tlast before b = P - 1 starts PAD, no tlast on
+          b = P - 1 starts DISCARD, the input stop limit starts STOP_PAD
+PAD       tready low, one zero beat enters per cycle while credit allows
+STOP_PAD  as PAD, then DISCARD for the late tail
+DISCARD   tready high, beats are taken and do not enter the delay line
+========  =====================================================================
 
 A fault flag collects partial tkeep, truncation and oversize of a packet. It
 travels with each beat, and the malformed event is raised when the last
@@ -174,13 +176,23 @@ Byte 9 bit 0 is set, bytes 16 and 17 take the packet's epoch (big-endian),
 and the checksum is the ones' complement of the ones'-complement sum of the
 other fifteen words. Payload beats pass unchanged.
 
-The output register drives tvalid, tdata and tlast, and tkeep is constant
-all ones. A skid entry takes the input beat when the output register holds a
-beat that is not taken in that cycle. in.ready is the inverse of the skid
-entry's valid flag, so it is a register output. When m_axis_tready has been
-high in the previous cycle the skid entry is empty and the input is ready,
-which gives one beat per cycle under any pattern of tready that allows it.
+The output register drives tdata and tlast, and tkeep is constant all ones.
+A skid entry takes the input beat when the output register holds a beat that
+is not taken in that cycle. in.ready is the inverse of the skid entry's
+valid flag, so it is a register output. When m_axis_tready has been high in
+the previous cycle the skid entry is empty and the input is ready, which
+gives one beat per cycle under any pattern of tready that allows it.
 packet_out is raised at the tlast handshake.
+
+A header in the output register is shown only once its first payload beat is
+in the skid entry or at the lanes output. tvalid is therefore the output
+register's valid flag ANDed with that condition, a path of two gates from
+registers of the egress and the lanes that never includes m_axis_tready.
+Once the first payload beat has reached the egress, the beats behind it come
+one per cycle, because their weights leave the weight path one per cycle for
+an input without gaps. A header that waited is taken together with the
+arrival of its first payload beat, so back-to-back packets lose no output
+cycle. A release registered one cycle later would cost one cycle per packet.
 
 2.6 Latency
 -----------
@@ -197,8 +209,10 @@ payload beat written to descriptor issued          0
 egress input handshake to m_axis_tvalid            1
 =================================================  ======
 
-The input and output units together take 6 cycles of the header-in to
-header-out latency at an idle output. The remainder belongs to the lanes.
+The input and output units together take 6 cycles of the 11 that a header
+needs at an idle output, and the remainder belongs to the lanes. The
+header's wait in the egress for its first payload beat adds 13, so the
+header leaves 24 cycles after it was taken (fdw_latency).
 
 2.7 Events and idle
 -------------------
@@ -214,6 +228,7 @@ malformed   after a header check failure at stage 4, or after the
 seq_error   after a sequence error response
 stale       after a stale response
 unmapped    after an unmapped response
+input_stop  one cycle after the input stop limit stops a packet
 ==========  ======================================================
 
 The ingress is idle when its framing state is HEADER and the occupancy is
@@ -224,11 +239,37 @@ egress.
 2.8 Reset
 ---------
 
-The framing state, beat index, occupancy, tready, delay line valid flags,
-packet keep flag, FIFO pointers, output valid and skid valid are reset.
+The framing state, beat index, wait count, occupancy, tready, delay line
+valid flags, packet keep flag, FIFO pointers, output valid and skid valid are
+reset.
 Beat data, tags, packet context and FIFO storage are not. s_axis_tready and
 m_axis_tvalid are also gated by rst_n, so both are low from the start of
 reset, before the first rising edge.
+
+2.9 Input stop limit
+--------------------
+
+A wait count of 16 bits runs in PAYLOAD. It counts the cycles with tready
+high and tvalid low, restarts at every beat taken and holds while tready is
+low, so a stalled output never adds to it. The packet is stopped in a cycle
+in which it waits and the count plus one is at least INPUT_STOP, with
+INPUT_STOP not zero. The compare is greater-or-equal rather than equal, so a
+limit lowered below the count already waited stops the packet at its next
+waiting cycle instead of never.
+
+At the stopping edge the framing state moves to STOP_PAD and tready falls for
+the next cycle. A source beat in the cycle after the stop therefore waits
+until the zero beats have entered, and is then taken in DISCARD as part of
+the tail. The fault flag of the packet is set at the stop, so the last zero
+beat of an accepted packet raises the malformed event as for truncation. The
+input_stop event is registered from the stop, for accepted and dropped
+packets alike. The zero beats enter one per cycle while the credit has room,
+so the packet's input ends at most P cycles after the stop at an output
+that moves, and the in-flight count of its copy falls with its last model
+read a fixed weight path delay later.
+
+The ingress is not idle in DISCARD, so a stopped packet keeps the locked
+registers closed until its tail ends or the engine is reset.
 
 3 Weight path and lanes
 =======================
@@ -544,6 +585,11 @@ IDLE before the arm therefore retires the commit at the first edge after the
 arm at which the count is neither restarted nor held and d(B, H) <= 1. The
 same holds after a re-base that replaces an armed commit.
 
+The tables clear busy at the edge that ends the copy-back and raise
+commit_done in the cycle after it. The control unit reports the OR of the
+two as STATUS.busy and sets the commit done cause from commit_done, so the
+busy bit and the cause change at the same edge (section 5.1).
+
 4.4 Copy-back
 -------------
 
@@ -611,7 +657,9 @@ command can set busy and APB accesses do not overlap.
 
 APB operations have the lowest rank on every RAM port (section 1.5). A read
 of the active copy during the copy-back waits while the copy-back reads that
-RAM, so the copy-back is never delayed by APB reads.
+RAM, so the copy-back is never delayed by APB reads. A read of the active
+copy addresses the copy that is active in the cycle of its RAM read, and
+keeps that data when a swap falls between the RAM read and its completion.
 
 5 Control
 =========
@@ -635,6 +683,13 @@ A write of TABLE_OP with all strobes set drives access_valid until
 access_done, and pready follows access_done. The staging words are loaded
 from the read entry at the completing edge of a successful read, with the
 words not used by the table set to zero.
+
+In the cycle of the commit_done pulse the tables are already idle, while
+STATUS.busy is still set. A command completing in that cycle is refused by
+the control unit itself, counted and flagged as refused, and never reaches
+the tables. A table write or shadow read starting in that cycle completes at
+once with pslverr. An active read is passed on as usual. This keeps the rule
+that a command or write on the edge at which busy clears is refused.
 
 5.2 Write rules
 ---------------
@@ -670,6 +725,21 @@ with the set bits added last, so a cause set in the cycle of its clear stays
 set. irq is registered from the next cause and enable values and is forced
 low while rst_n is low.
 
+The counters and causes can be read and forced by a testbench at the paths
+below, relative to cpr_fdw_top. A counter register loads only with an event
+or a clear, so a value deposited there stays until the next one.
+
+==================================================  ===========================
+Path                                                Contents
+==================================================  ===========================
+u_ctrl.u_counters.g_counter[i].value_q              counter i, 32 bits
+u_ctrl.irq_status_q                                 causes, bit i is cause i
+u_ctrl.irq_enable_q                                 IRQ_ENABLE
+==================================================  ===========================
+
+The pstrb merge of a write is the function merge_write of cpr_apb_pkg, which
+the router's control unit shares.
+
 pready, pslverr and prdata are formed from psel and penable gated by rst_n,
 and irq is the register gated by rst_n. Both pready and irq are therefore
 low in any cycle in which rst_n is low, from the moment rst_n falls.
@@ -677,8 +747,8 @@ low in any cycle in which rst_n is low, from the moment rst_n falls.
 6 Checkers
 ==========
 
-The bound checkers cpr_fdw_tables_check and cpr_fdw_ctrl_check state the
-properties below as concurrent assertions.
+The bound checkers of the engine state the properties below as concurrent
+assertions, among others.
 
 =====================  =======================================================
 Checker                Properties
@@ -707,7 +777,21 @@ cpr_fdw_ctrl_check     APB4 slave rules and master rules, no wait state for
                        registers stable while locked, LAG and JUMP in range
                        and out-of-range writes refused, counter clear only
                        with full strobes, layout within the payload, counters
-                       only rise unless cleared, irq registered
+                       only rise unless cleared, irq registered, busy
+                       clearing exactly at the edge that sets the commit
+                       done cause, no command passed on in that cycle
+cpr_fdw_ingress_check  lookup timing, credit and FIFO bounds, framing to P at
+                       the FIFO output, one descriptor per payload beat, a
+                       stop exactly when a wait count kept from the input
+                       pins reaches INPUT_STOP, one zero beat per cycle with
+                       credit after a stop and tready low until the last,
+                       the late tail taken at full rate without entering the
+                       delay line and without a header
+cpr_fdw_egress_check   output protocol, tlast at P, weighted flag and
+                       checksum, a header shown only with its first payload
+                       beat at hand, and tvalid high after every ready cycle
+                       inside a packet whose beats entered the data FIFO in
+                       consecutive cycles
 =====================  =======================================================
 
 The counter properties are written on module-level vectors indexed by the

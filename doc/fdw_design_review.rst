@@ -9,7 +9,8 @@ The engine's plan was reviewed before any RTL was written, by working
 concrete cases through it at its limits, at errors and mode changes, and
 against its budgets. Findings D1 to D5 come from the review of the plan, and
 D6 to D15 from a second review of the interface specification before the
-RTL was tested. They are listed below with their fixes. Section numbers refer to the Campobasso-PR Weighting Engine
+RTL was tested, and D16 to D22 from the review of the input stop limit, the
+gap-free output and the busy edge in section 3. They are listed below with their fixes. Section numbers refer to the Campobasso-PR Weighting Engine
 Interface Specification. The last column names the tests that cover each
 finding, and section 2 states which of them pass.
 
@@ -105,9 +106,10 @@ finding, and section 2 states which of them pass.
      - A packet of epoch E accepted before a board fails stays in flight,
        so the swap and every later commit wait until reset.
      - medium
-     - Stated as a rule of the input: it completes every packet that it
-       starts, as a MAC does (section 7.4). No watchdog is built.
-     - none, a limit of the specification
+     - First stated as a rule of the input. Now the input stop limit
+       INPUT_STOP completes the packet as a truncated one and discards its
+       late tail (sections 5.4 and 7.4, and D16 to D22).
+     - fdw_input_stop, fdw_stop_commit
    * - D10 Counting identity not observable
      - The identity of packets in, out, drops and held packets was false
        while a dropped packet's beats were discarded, and repaired and
@@ -156,8 +158,150 @@ finding, and section 2 states which of them pass.
 2 Status of the covering tests
 ==============================
 
-Every test named in the last column of the table passes in make test, and so
-do fdw_accuracy and unit_fdw_weight. D9 has no test, because its fix is a
-rule for the input rather than a change of the engine. No engine formal
-proofs have been written, so the epoch proof that the plan names for D1 and
-D2 has not been run.
+Every test named in the last column of the tables passes in make test, and
+so do fdw_accuracy and unit_fdw_weight. D21 and D22 have no test. No engine
+formal proofs have been written, so the epoch proof that the plan names for
+D1 and D2 has not been run.
+
+3 Input stop, gap-free output and busy edge
+===========================================
+
+3.1 Cases
+---------
+
+The input stop limit, the header's wait for its first payload beat and the
+edge at which busy clears were reviewed by working the cases below through
+the RTL and its checkers. L is INPUT_STOP, k the payload beats taken before
+the input stops, and a waiting cycle is one with tready high and tvalid low
+inside an open packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Case
+     - Steps
+     - Outcome
+   * - Stop across an armed commit
+     - Packet n < B is accepted with epoch E, k = 12 of 32 beats are taken
+       and the input stops. No later header can arrive and the idle count is
+       held, because the packet is in flight. After L waiting cycles the
+       packet is stopped, 20 zero beats enter one per cycle, and the last
+       model read of the packet ends its flight. The idle count then runs,
+       and the commit retires by idle count or by the first lookup after
+       the tail.
+     - Swap delayed by about L + P - k cycles and the weight path, packet
+       leaves with epoch E, counted as malformed
+   * - Stop one cycle short
+     - L - 1 waiting cycles, then a beat is taken. The count restarts at the
+       beat, so the packet continues and ends normally.
+     - No stop
+   * - Tail in the cycle the limit fires
+     - The stopping cycle is a waiting cycle, so its tvalid is low. A beat
+       offered in the next cycle meets tready low, because tready falls at
+       the stopping edge, waits P - k cycles and is taken in DISCARD.
+     - Beat discarded as tail, never counted
+   * - Limit written mid-packet
+     - The count is 100 and L is written to 50. The compare is
+       greater-or-equal, so the next waiting cycle stops the packet. A
+       write of 0 turns the limit off and the count runs on, saturating at
+       65,535, and a larger value extends the wait.
+     - Stop at the next waiting cycle, none at 0 (D16)
+   * - Reset during a stopped packet
+     - The packet is in DISCARD when reset falls. Framing returns to
+       HEADER, so the first tail beat is taken as a header, fails its
+       checks and is dropped with the rest up to tlast.
+     - One packet in and one malformed count for the tail (D21)
+   * - Stopped packet that is dropped
+     - The header is unmapped, the input stops, the zero beats enter and
+       are discarded at the decision stage with the rest of the packet.
+     - Input stop cause set, no malformed count
+   * - Limit of one right after the header
+     - The header is taken at edge h and the first cycle after it waits.
+       The packet is stopped at edge h + 1, before its lookup at h + 2, and
+       P zero beats follow the header into the delay line.
+     - Lookup decides the packet as usual
+   * - Output stalled during an input gap
+     - The data FIFO fills, tready falls and the source pauses. Cycles
+       with tready low do not count, so the packet is not stopped however
+       long the stall.
+     - No stop (D17)
+   * - Back-to-back packets without gaps
+     - The header of packet 2 reaches the egress with its first payload
+       beat right behind it at the lanes output, and is shown in the same
+       cycle.
+     - No lost output cycle (D18)
+   * - Command in the cycle of the done pulse
+     - The tables are idle, STATUS.busy still reads 1 and the done cause is
+       set at the coming edge. The control unit refuses the command.
+     - Refused, as on any edge at which busy clears (D20)
+
+3.2 Findings
+------------
+
+The faults found in these cases are listed below with their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 8 24 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - D16 Lowered limit never fires
+     - With an equal compare of count and limit, a limit written below the
+       count already waited is never met, and the packet holds the swap as
+       before the limit existed.
+     - high
+     - The packet is stopped when the count plus one is at least the limit
+       (section 5.4).
+     - fdw_input_stop (limit lowered below the count),
+       cpr_fdw_ingress_check
+   * - D17 Stalled output stops a healthy packet
+     - Counting every cycle with tvalid low stops a packet whose source
+       pauses while the engine holds tready low behind a stalled output.
+     - high
+     - Only cycles with tready high count, and the count holds otherwise
+       (sections 3.2 and 5.4).
+     - cpr_fdw_ingress_check in every test, fdw_load
+   * - D18 Registered header release
+     - Releasing a waiting header one cycle after its first payload beat
+       reaches the egress leaves one idle output cycle between every two
+       back-to-back packets.
+     - high
+     - tvalid of a header is formed from the skid entry and the lanes
+       output register in the same cycle.
+     - fdw_throughput, fdw_gap_free
+   * - D19 Header wait at the join
+     - Holding the header at the lanes join until its weight arrives broke
+       the lanes checker's full-rate property, which takes a header as soon
+       as the output moves, in fdw_smoke.
+     - medium
+     - The header waits in the egress instead, and the lanes are unchanged.
+     - fdw_smoke, cpr_fdw_lanes_check
+   * - D20 Busy before the done cause
+     - Moving the done pulse onto the busy edge in the tables breaks the
+       tables checker's rule that the pulse comes with busy clear, and a
+       STATUS.busy held longer in the control unit alone lets a command
+       through to the idle tables while busy reads 1.
+     - medium
+     - STATUS.busy is the OR of the tables' busy and the done pulse, and
+       commands, table writes and shadow reads of the pulse cycle are
+       refused by the control unit (section 7.4).
+     - cpr_fdw_ctrl_check, fdw_idle_arm, fdw_stop_commit
+   * - D21 Tail after a reset
+     - A reset during the discarded tail makes the tail a new packet,
+       counted in packets in and as malformed.
+     - low
+     - Stated in section 5.4. The engine cannot tell a tail from a new
+       packet after a reset.
+     - none
+   * - D22 Stopped link closes the locked registers
+     - The ingress is not idle while it waits for the tail, so RUN, LAYOUT,
+       SHIFT and CHANNEL_STEP cannot be written until the link returns or
+       the engine is reset.
+     - low
+     - Stated in section 5.4.
+     - none
