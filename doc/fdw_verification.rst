@@ -141,7 +141,7 @@ swap                                from the retirement to the drain bound of th
                                     of epoch E
 end of the copy-back                swap plus 16 + 2 Dm + (P + 1) Da, plus 2, plus one cycle
                                     for each dropped header-only packet looked up meanwhile
-last beat of a packet (drain bound) see below
+drain bound of a packet             see below
 counter and cause events            their cycle plus 6 (registered updates; the specification
                                     gives no bound, and fdw_clear_race saw a sequence error
                                     counted 4 edges after its lookup)
@@ -374,6 +374,11 @@ fdw_gap_free          bursts of four packets without gaps at every size and ever
                       with A up to 32, output ready
 fdw_clear_race        a sequence error against a W1C of its cause, then against a clear of its
                       counter, each write swept over 13 edges around the header
+fdw_count_limit       every counter deposited 2 to 40 below 2^32 by the testbench, at the path
+                      that the Weighting Engine Microarchitecture gives, then driven past
+                      2^32 - 1 by packets in and out, saturated samples, malformed, sequence error,
+                      unmapped, stale and range error packets, late and refused commits, each
+                      read over APB as 0xFFFFFFFF
 fdw_random_1 to 3     five traffic phases of random pacing, gaps, tready mode, faults and flags,
                       separated by quiet gaps with random locked-register, table, interrupt
                       enable and commit changes
@@ -477,7 +482,8 @@ The following is not checked:
   fdw_clear_race. The model allows either value when the event window meets
   the write. fdw_clear_race finds the edge from the two sweeps and assumes
   that the count and the cause of one event change on the same edge.
-- Counter saturation at 2^32 - 1.
+- Counter saturation from a count that real events built up. fdw_count_limit
+  starts each counter from a deposited value.
 - The copy-back bound while a header-only packet is accepted, which the
   specification does not give. The model applies the bound of section 7.4
   as if every packet had a payload beat.

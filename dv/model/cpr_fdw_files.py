@@ -158,7 +158,7 @@ def parse_stimulus(path):
             args = [word for word in words if "=" not in word]
             options = dict(word.split("=", 1) for word in words if "=" in word)
             arity = {"pkt": 0, "apb_write": 2, "apb_read": 1, "pace": 1, "ready": 1,
-                     "reset": 1, "end": 0}
+                     "reset": 1, "end": 0, "deposit": 2}
             if kind not in arity:
                 raise StimulusError(f"line {number}: unknown command {kind}")
             if len(args) != arity[kind]:
@@ -181,6 +181,9 @@ def parse_stimulus(path):
                     command.address = parse_hex(args[0]) & 0xFFF
                     command.data = parse_hex(args[1]) & MASK32 if kind == "apb_write" else 0
                     command.strobe = parse_hex(options.get("strb", "f")) & 0xF
+                if kind == "deposit" and not (0 <= parse_number(args[0]) < 10
+                                              and 0 <= parse_number(args[1]) <= MASK32):
+                    raise StimulusError(f"line {number}: bad deposit")
                 if kind == "reset":
                     command.cycles = parse_number(args[0])
                     if command.cycles < 1:
@@ -371,6 +374,7 @@ class ObservedLog:
     waits: dict = field(default_factory=dict)      # packet: [(beats, first, last, kind)]
     output_gaps: dict = field(default_factory=dict)
     holds: list = field(default_factory=list)
+    deposits: list = field(default_factory=list)   # (cycle, counter, value)
     end: int = None
     unparsed: list = field(default_factory=list)
 
@@ -401,6 +405,8 @@ def parse_log(path):
                     log.waits.setdefault(index, []).append((beats, first, last, words[5]))
                 elif kind == "outgap" and len(words) == 3:
                     log.output_gaps[int(words[1])] = int(words[2])
+                elif kind == "deposit" and len(words) == 4:
+                    log.deposits.append((int(words[1]), int(words[2]), int(words[3], 16)))
                 elif kind == "hold" and len(words) == 3:
                     log.holds.append((int(words[1]), int(words[2])))
                 elif kind == "payload" and len(words) in (2, 3):

@@ -111,6 +111,7 @@ class EventCounter:
     def __init__(self, saturate=MASK32):
         self.events = []
         self.clears = [-INF]
+        self.bases = {}
         self.saturate = saturate
 
     def add(self, lo, hi, count=1):
@@ -120,13 +121,18 @@ class EventCounter:
     def clear(self, cycle):
         self.clears.append(cycle)
 
+    def deposit(self, cycle, value):
+        """A value set from the testbench after the edge of cycle."""
+        self.clears.append(cycle)
+        self.bases[cycle] = value
+
     def cut(self, start):
         # A reset loses every event not yet made
         self.events = [(lo, min(hi, start), count) for lo, hi, count in self.events if lo < start]
 
     def range_at(self, cycle):
         last = max(c for c in self.clears if c < cycle)
-        low = high = 0
+        low = high = self.bases.get(last, 0)
         for lo, hi, count in self.events:
             if lo > last and hi <= cycle - READ_SLACK:
                 low += count
@@ -1075,6 +1081,8 @@ class Engine:
             expect = ApbExpect(record, command, {0})
             self.apb.append(expect)
             events.append((record.cycle, 2, "apb", expect))
+        for cycle, counter, value in self.log.deposits:
+            events.append((cycle, 4, "deposit", (counter, value)))
         for start, end in self.log.resets:
             events.append((start, -2, "reset_start", (start, end)))
             events.append((end, -1, "reset_end", (start, end)))
@@ -1093,6 +1101,9 @@ class Engine:
             if resetting is not None:
                 if kind == "apb":
                     self.problems.append(f"{record_text(item.record)}: completed during reset")
+                continue
+            if kind == "deposit":
+                self.counters[item[0]].deposit(cycle, item[1])
                 continue
             if kind == "header":
                 if item.header_cycle < self.reset_cycle:

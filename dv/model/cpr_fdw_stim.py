@@ -154,6 +154,9 @@ class Stimulus:
     def ready(self, time, mode):
         self.add(time, f"ready {mode}")
 
+    def deposit(self, time, counter, value):
+        self.add(time, f"deposit {counter} 0x{value & MASK32:08x}")
+
     def reset(self, time, cycles):
         self.add(time, f"reset {cycles}")
         self.apb_time = max(self.apb_time, time + cycles)
@@ -1374,6 +1377,54 @@ def test_clear_race(stim):
     stim.final_reads(time + 100)
 
 
+def test_count_limit(stim):
+    """Every counter deposited just below 2^32 from the testbench, then
+    driven past it by real events and read over APB."""
+    rng = stim.rng
+    seq = 0xB000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(8, 8)], seq=seq, idle=0,
+                          lag=0, shift=0, gain=0xFFFF)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    below = {0: 3, 1: 3, 2: 2, 3: 2, 4: 2, 5: 2, 6: 2, 7: 40, 8: 2, 9: 2}
+    for counter, distance in below.items():
+        stim.deposit(time, counter, (1 << 32) - distance)
+    stim.read(COUNTER, time + 10)
+    time += 60
+    # In and out, saturated samples at SHIFT 0 with full-scale input
+    for k in range(5):
+        stim.packet(time + 20 * k, 8, 8, seq + k, amp=16)
+    time += 400
+    # Malformed, sequence error and unmapped, twice each past the top
+    for k in range(3):
+        stim.packet(time, 8, 8, seq + 5, err="checksum")
+        stim.packet(time + 20, 8, 8, seq + 0x100000)
+        stim.packet(time + 40, 9, 9, seq + 5)
+        time += 100
+    # Stale and range errors after a commit with a far delay
+    stim.write_model(0, 0xFFFF, 0, seq, 0x7FFFFFFF, (1 << 43) - 1, time=time)
+    stim.commit(seq + 10)
+    time = stim.apb_time + 50
+    for k in range(4):
+        stim.packet(time + 20 * k, 8, 8, seq + 10 + k)
+    time += 200
+    for k in range(3):
+        stim.packet(time + 20 * k, 8, 8, seq + 6)
+    time += 200
+    # Late commits, each followed by a refused one while it is armed
+    for k in range(3):
+        stim.commit(seq + 10, time)
+        stim.commit(seq + 20)
+        stim.packet(stim.apb_time + 20, 8, 8, seq + 20 + 2 * k)
+        stim.packet(stim.apb_time + 40, 8, 8, seq + 21 + 2 * k)
+        time = stim.apb_time + 300
+        seq += 2
+    for counter in range(10):
+        stim.read(COUNTER + 4 * counter, time)
+        time = 0
+    stim.final_reads(stim.apb_time + 100)
+
+
 def legal_layout(rng, size):
     p = size + 3
     log_antennas = rng.randrange(0, min(p, 5) + 1)
@@ -1470,6 +1521,7 @@ TESTS = {
     "fdw_read_swap": (test_read_swap, 127),
     "fdw_gap_free": (test_gap_free, 128),
     "fdw_clear_race": (test_clear_race, 129),
+    "fdw_count_limit": (test_count_limit, 130),
     "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
     "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }

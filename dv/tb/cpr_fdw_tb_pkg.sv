@@ -22,6 +22,7 @@ package cpr_fdw_tb_pkg;
   localparam logic [11:0] ADDR_TABLE_OP = 12'h084;
   localparam logic [31:0] RUN_RESET = 32'h0000_0102;
   localparam logic [31:0] NOISE_KEY = 32'h5A5A_5A5A;
+  localparam int COUNTERS = 10;
 
   // ---------------------------------------------------------------------------
   // Stimulus records
@@ -284,6 +285,16 @@ package cpr_fdw_tb_pkg;
           cpr_tb_pkg::ctrl_cmds.push_back(reset_control(start, tokens));
           run_size    = RUN_RESET[1:0];
           run_version = RUN_RESET[15:8];
+        end
+
+        // deposit I VALUE: counter register i set from the testbench
+        "deposit": begin
+          ctrl_cmd_t ctrl;
+          expect_count(tokens, 4, 4);
+          ctrl = idle_control(start, cpr_tb_pkg::CTRL_DEPOSIT);
+          ctrl.port = int'(number(tokens[2], 0, COUNTERS - 1));
+          ctrl.seed = 32'(number(tokens[3], 0, 64'hFFFF_FFFF));
+          cpr_tb_pkg::ctrl_cmds.push_back(ctrl);
         end
 
         "end": end_command(start, tokens);

@@ -71,7 +71,8 @@ package cpr_tb_pkg;
     CTRL_GAPS,
     CTRL_READY,
     CTRL_RESET,
-    CTRL_END
+    CTRL_END,
+    CTRL_DEPOSIT
   } ctrl_kind_e;
 
   typedef enum int {

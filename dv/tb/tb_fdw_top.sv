@@ -273,6 +273,43 @@ module tb_fdw_top;
   );
 
   // ---------------------------------------------------------------------------
+  // Counter deposits, at the falling edge of their cycle
+  // ---------------------------------------------------------------------------
+  // The counter registers load only with an event or a clear, so a value
+  // written here stays until the next one. The paths are those of the
+  // Weighting Engine Microarchitecture.
+  int deposit_next;
+
+  initial deposit_next = 0;
+
+  always @(negedge clk) begin
+    while (deposit_next < ctrl_cmds.size() && ctrl_cmds[deposit_next].start <= cycle) begin
+      if (ctrl_cmds[deposit_next].kind == CTRL_DEPOSIT && ctrl_cmds[deposit_next].start == cycle
+          && rst_n === 1'b1) begin
+        deposit(ctrl_cmds[deposit_next].port, ctrl_cmds[deposit_next].seed);
+      end
+      deposit_next++;
+    end
+  end
+
+  task automatic deposit(int index, logic [31:0] value);
+    case (index)
+      0: u_dut.u_ctrl.u_counters.g_counter[0].value_q = value;
+      1: u_dut.u_ctrl.u_counters.g_counter[1].value_q = value;
+      2: u_dut.u_ctrl.u_counters.g_counter[2].value_q = value;
+      3: u_dut.u_ctrl.u_counters.g_counter[3].value_q = value;
+      4: u_dut.u_ctrl.u_counters.g_counter[4].value_q = value;
+      5: u_dut.u_ctrl.u_counters.g_counter[5].value_q = value;
+      6: u_dut.u_ctrl.u_counters.g_counter[6].value_q = value;
+      7: u_dut.u_ctrl.u_counters.g_counter[7].value_q = value;
+      8: u_dut.u_ctrl.u_counters.g_counter[8].value_q = value;
+      9: u_dut.u_ctrl.u_counters.g_counter[9].value_q = value;
+      default: ;
+    endcase
+    log_line($sformatf("deposit %0d %0d %08h", cycle, index, value));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Interrupt log
   // ---------------------------------------------------------------------------
   logic irq_logged;

@@ -971,7 +971,7 @@ task automatic test_counters();
   end_test();
 endtask
 
-task automatic test_counter_saturation();
+task automatic test_count_limit();
   ingress_events_t events[NUM_PORTS];
   begin_test("counter saturation");
   apply_reset();
@@ -1251,7 +1251,7 @@ task automatic run_tests();
   test_resync();
   test_arm_ordering();
   test_counters();
-  test_counter_saturation();
+  test_count_limit();
   test_interrupts();
   test_flush_command();
   test_retire_holdoff();
