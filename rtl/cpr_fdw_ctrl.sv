@@ -338,19 +338,39 @@ module cpr_fdw_ctrl
   // ---------------------------------------------------------------------------
   logic      table_op_write;
   table_op_e table_op;
+  logic      table_op_shadow;
+  logic      table_op_started_q;
   logic      table_op_closed;
+  logic      table_op_voided;
   logic      table_read_done;
 
   assign table_op_write = access_phase && pwrite && is_table_op && full_strobe;
   assign table_op = table_op_e'(pwdata[1:0]);
-  assign table_op_closed = table_op_write && commit_closing
-                        && ((table_op == TABLE_OP_WRITE) || (table_op == TABLE_OP_READ_SHADOW));
+  assign table_op_shadow = (table_op == TABLE_OP_WRITE) || (table_op == TABLE_OP_READ_SHADOW);
+
+  // A shadow operation that meets the done pulse is refused here. One that
+  // starts in that cycle never reaches the tables. One that started a cycle
+  // earlier is already waiting in the tables, which take busy as clear by
+  // now, so it is turned into operation 0 to complete it without effect.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_op_started_q <= 1'b0;
+    end else begin
+      table_op_started_q <= table_bus.access_valid && !table_bus.access_done;
+    end
+  end
+
+  assign table_op_closed = table_op_write && commit_closing && table_op_shadow
+                        && !table_op_started_q;
+  assign table_op_voided = table_op_write && commit_closing && table_op_shadow
+                        && table_op_started_q;
   assign table_read_done = table_op_write && table_bus.access_done && !table_bus.access_refused
+                        && !table_op_voided
                         && ((table_op == TABLE_OP_READ_ACTIVE)
                          || (table_op == TABLE_OP_READ_SHADOW));
 
   assign table_bus.access_valid = table_op_write && !table_op_closed;
-  assign table_bus.access_op = table_op;
+  assign table_bus.access_op = table_op_voided ? TABLE_OP_NONE : table_op;
   assign table_bus.access_model = table_model_q;
   assign table_bus.access_index = table_index_q;
 
@@ -421,7 +441,7 @@ module cpr_fdw_ctrl
         pslverr = 1'b1;
       end else if (table_op_write) begin
         pready  = table_bus.access_done;
-        pslverr = table_bus.access_done && table_bus.access_refused;
+        pslverr = table_bus.access_done && (table_bus.access_refused || table_op_voided);
       end else if (pwrite) begin
         pready  = 1'b1;
         pslverr = write_refused;

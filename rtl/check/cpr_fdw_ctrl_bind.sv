@@ -31,6 +31,7 @@ bind cpr_fdw_ctrl cpr_fdw_ctrl_check u_ctrl_check (
     .command_valid  (table_bus.command_valid),
     .command_refused(table_bus.command_refused),
     .access_valid   (table_bus.access_valid),
+    .access_op      (table_bus.access_op),
     .access_done    (table_bus.access_done),
     .counter_clear  (counter_clear),
     .counter_index  (counter_index),

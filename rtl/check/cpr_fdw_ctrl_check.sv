@@ -5,38 +5,39 @@
 module cpr_fdw_ctrl_check
   import cpr_fdw_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        psel,
-    input logic                        penable,
-    input logic                        pwrite,
-    input logic    [APB_ADDR_BITS-1:0] paddr,
-    input logic    [             31:0] pwdata,
-    input logic    [              3:0] pstrb,
-    input logic    [APB_ADDR_BITS-1:0] address,
-    input logic    [             31:0] merged,
-    input logic                        register_known,
-    input logic                        is_counter,
-    input logic                        pready,
-    input logic    [             31:0] prdata,
-    input logic                        pslverr,
-    input logic                        irq,
-    input logic    [       CAUSES-1:0] irq_status_next,
-    input logic    [       CAUSES-1:0] irq_enable_next,
-    input config_t                     cfg,
-    input logic                        locked_open,
-    input logic                        commit_busy,
-    input logic                        commit_closing,
-    input logic                        command_write,
-    input logic                        table_op_write,
-    input logic                        cleared,
-    input logic                        command_valid,
-    input logic                        command_refused,
-    input logic                        access_valid,
-    input logic                        access_done,
-    input logic                        counter_clear,
-    input logic    [              3:0] counter_index,
-    input logic    [             31:0] count          [COUNTERS]
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          psel,
+    input logic                          penable,
+    input logic                          pwrite,
+    input logic      [APB_ADDR_BITS-1:0] paddr,
+    input logic      [             31:0] pwdata,
+    input logic      [              3:0] pstrb,
+    input logic      [APB_ADDR_BITS-1:0] address,
+    input logic      [             31:0] merged,
+    input logic                          register_known,
+    input logic                          is_counter,
+    input logic                          pready,
+    input logic      [             31:0] prdata,
+    input logic                          pslverr,
+    input logic                          irq,
+    input logic      [       CAUSES-1:0] irq_status_next,
+    input logic      [       CAUSES-1:0] irq_enable_next,
+    input config_t                       cfg,
+    input logic                          locked_open,
+    input logic                          commit_busy,
+    input logic                          commit_closing,
+    input logic                          command_write,
+    input logic                          table_op_write,
+    input logic                          cleared,
+    input logic                          command_valid,
+    input logic                          command_refused,
+    input logic                          access_valid,
+    input table_op_e                     access_op,
+    input logic                          access_done,
+    input logic                          counter_clear,
+    input logic      [              3:0] counter_index,
+    input logic      [             31:0] count          [COUNTERS]
 );
 
   // The idle field and the top byte of a write have no rule to check
@@ -137,6 +138,17 @@ module cpr_fdw_ctrl_check
 
   a_no_command_while_closing :
   assert property (@(posedge clk) disable iff (!rst_n) commit_closing |-> !command_valid);
+
+  // A write or shadow read that completes while busy is set is refused
+  a_no_shadow_access_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_op_write && pready && commit_busy
+      && ((pwdata[1:0] == TABLE_OP_WRITE) || (pwdata[1:0] == TABLE_OP_READ_SHADOW)) |-> pslverr);
+
+  a_no_shadow_operation_while_closing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_closing && access_valid |-> (access_op != TABLE_OP_WRITE)
+      && (access_op != TABLE_OP_READ_SHADOW));
 
   a_access_completes_apb :
   assert property (@(posedge clk) disable iff (!rst_n) access_done |-> pready);
