@@ -218,7 +218,10 @@ busy and done          once a STATUS read shows busy clear after an accepted com
 =====================  ======================================================================
 
 The busy and done check judges a commit only when the done cause was cleared
-after the previous commit was seen done, because the cause is sticky.
+after the previous commit was seen done, because the cause is sticky. A STATUS read that shows busy clear while the
+model's windows leave the end of the commit open closes the commit at that
+read, so an active table read started after it must return the new copy
+(section 9.3).
 
 2.6 Input stop
 --------------
@@ -459,6 +462,7 @@ packet stopped by the input stop limit                 fdw_input_stop, fdw_stop_
 wait one cycle short of the input stop limit           fdw_input_stop
 input stop limit changed while a packet waits          fdw_input_stop
 tail of a stopped packet after the stop                fdw_input_stop, fdw_stop_commit
+busy seen clear inside the commit window               fdw_stop_commit
 idle count at IDLE before the arm                      fdw_idle_arm
 active read across a swap                              fdw_read_swap
 =====================================================  ===================

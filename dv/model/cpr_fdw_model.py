@@ -690,6 +690,12 @@ class Engine:
             self.apb_write(expect, cycle, name, command.data, command.strobe)
         else:
             self.apb_read(expect, cycle, name)
+            # busy read clear ends a commit whose end the windows leave
+            # open, so a later active read must see the new copy (section 9.3)
+            if (name == "STATUS" and not record.error and not record.data & 1
+                    and self.commit is not None and self.in_progress(cycle) is None):
+                self.close_commit(cycle)
+                self.cover["busy seen clear inside the commit window"] += 1
         if uncertain and name == "STATUS":
             expect.open_reason = expect.open_reason or uncertain
 
