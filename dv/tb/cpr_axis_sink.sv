@@ -5,21 +5,21 @@
 module cpr_axis_sink
   import cpr_tb_pkg::*;
 #(
-    parameter int PORT         = 0,
+    parameter int PORT        = 0,
     // Engine output: no port in the log, gaps inside a packet allowed and
     // logged, tvalid gated by rst_n
-    parameter bit SINGLE_PORT  = 0
+    parameter bit SINGLE_PORT = 0
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input int                            cycle,
-    input logic                          dump,
-    input ready_mode_e                   ready_mode,
-    input int                            ready_percent,
-    input logic        [           31:0] ready_seed,
+    input logic                           clk,
+    input logic                           rst_n,
+    input int                             cycle,
+    input logic                           dump,
+    input ready_mode_e                    ready_mode,
+    input int                             ready_percent,
+    input logic        [            31:0] ready_seed,
     input logic        [PATTERN_BITS-1:0] ready_pattern,
-    input int                            ready_length,
-    input logic                          ready_load,
+    input int                             ready_length,
+    input logic                           ready_load,
 
     input  logic         tvalid,
     output logic         tready,
@@ -86,14 +86,25 @@ module cpr_axis_sink
 
   function automatic void close_packet(int last_cycle);
     if (SINGLE_PORT) begin
-      log_line($sformatf("out %0d %0d %0d %s %08h", first_cycle, last_cycle, beats,
-                         header_hex(header), ~crc));
+      log_line($sformatf(
+               "out %0d %0d %0d %s %08h", first_cycle, last_cycle, beats, header_hex(header), ~crc
+               ));
     end else begin
-      log_line($sformatf("out %0d %0d %0d %0d %s %08h", PORT, first_cycle, last_cycle, beats,
-                         header_hex(header), ~crc));
+      log_line($sformatf(
+               "out %0d %0d %0d %0d %s %08h",
+               PORT,
+               first_cycle,
+               last_cycle,
+               beats,
+               header_hex(
+                   header
+               ),
+               ~crc
+               ));
     end
     if (dump) log_line($sformatf("payload %0d %s", first_cycle, payload_text));
-    if (SINGLE_PORT && gaps != 0 && last_cycle >= 0) log_line($sformatf("outgap %0d %0d", first_cycle, gaps));
+    if (SINGLE_PORT && gaps != 0 && last_cycle >= 0)
+      log_line($sformatf("outgap %0d %0d", first_cycle, gaps));
     in_packet = 0;
   endfunction
 
@@ -107,7 +118,8 @@ module cpr_axis_sink
     // tvalid is gated by rst_n, so it is checked from the first edge of a reset
     moved = 0;
     if (!rst_n) begin
-      if (SINGLE_PORT && tvalid !== 1'b0) violation(cycle, $sformatf("%s: tvalid not low in reset", name));
+      if (SINGLE_PORT && tvalid !== 1'b0)
+        violation(cycle, $sformatf("%s: tvalid not low in reset", name));
       if (in_packet) close_packet(-1);
       stalled = 0;
     end else begin
@@ -170,7 +182,8 @@ module cpr_axis_sink
         end
         if (tlast === 1'b1) begin
           if (expected_beats != 0 && beats < expected_beats) begin
-            violation(cycle, $sformatf("%s: tlast on beat %0d of %0d", name, beats, expected_beats));
+            violation(cycle, $sformatf("%s: tlast on beat %0d of %0d", name, beats, expected_beats
+                      ));
           end
           close_packet(cycle);
           packets_received <= packets_received + 1;

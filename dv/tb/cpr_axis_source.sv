@@ -93,8 +93,8 @@ module cpr_axis_source
   // tready low
   function automatic void flush_wait();
     if (SINGLE_PORT && wait_kind != "") begin
-      log_line($sformatf("wait %0d %0d %0d %0d %s", cmd.index, wait_beats, wait_first, wait_last,
-                         wait_kind));
+      log_line($sformatf(
+               "wait %0d %0d %0d %0d %s", cmd.index, wait_beats, wait_first, wait_last, wait_kind));
     end
     wait_kind = "";
   endfunction
@@ -161,7 +161,8 @@ module cpr_axis_source
       end
       active     = 0;
       pause_left = 0;
-      while (next_cmd < source_cmds[PORT].size() && source_cmds[PORT][next_cmd].start <= cycle) begin
+      while (next_cmd < source_cmds[PORT].size() &&
+             source_cmds[PORT][next_cmd].start <= cycle) begin
         next_cmd++;
       end
       credit = 0;

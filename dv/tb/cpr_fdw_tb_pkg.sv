@@ -5,6 +5,15 @@
 package cpr_fdw_tb_pkg;
 
   import cpr_tb_pkg::beat_t;
+  import cpr_tb_pkg::err_kind_e;
+  import cpr_tb_pkg::ERR_NONE;
+  import cpr_tb_pkg::ERR_CHECKSUM;
+  import cpr_tb_pkg::ERR_VERSION;
+  import cpr_tb_pkg::ERR_SIZE;
+  import cpr_tb_pkg::ERR_TRUNCATE;
+  import cpr_tb_pkg::ERR_OVERSIZE;
+  import cpr_tb_pkg::ERR_KEEP;
+  import cpr_tb_pkg::ERR_FILLBIT;
   import cpr_tb_pkg::apb_cmd_t;
   import cpr_tb_pkg::ctrl_cmd_t;
   import cpr_tb_pkg::source_cmd_t;
@@ -27,15 +36,6 @@ package cpr_fdw_tb_pkg;
   // ---------------------------------------------------------------------------
   // Stimulus records
   // ---------------------------------------------------------------------------
-  typedef enum int {
-    ERR_NONE,
-    ERR_CHECKSUM,
-    ERR_VERSION,
-    ERR_SIZE,
-    ERR_TRUNCATE,
-    ERR_OVERSIZE,
-    ERR_KEEP
-  } err_kind_e;
 
   // flags is -1 when the header byte carries noise, header_keep -1 for none
   typedef struct {
@@ -122,53 +122,36 @@ package cpr_fdw_tb_pkg;
   // ---------------------------------------------------------------------------
   function automatic packet_cmd_t packet_command(int start, int index, string tokens[$],
                                                  logic [1:0] size, logic [7:0] version);
-    packet_cmd_t       cmd;
-    string             key;
-    string             value;
-    string             parts   [$];
-    bit          [3:0] seen;
-    int                payload;
+    packet_cmd_t    cmd;
+    string          key;
+    string          value;
+    string          parts   [$];
+    packet_fields_t common;
+    int             payload;
 
-    cmd.start       = start;
-    cmd.index       = index;
-    cmd.flags       = -1;
-    cmd.amplitude   = 16;
-    cmd.err         = ERR_NONE;
-    cmd.err_arg     = 0;
-    cmd.keep_mask   = '0;
-    cmd.header_keep = -1;
-    cmd.pause_beat  = -1;
+    cmd.start        = start;
+    cmd.index        = index;
+    cmd.flags        = -1;
+    cmd.amplitude    = 16;
+    cmd.err          = ERR_NONE;
+    cmd.err_arg      = 0;
+    cmd.keep_mask    = '0;
+    cmd.pause_beat   = -1;
     cmd.pause_cycles = 0;
-    cmd.size        = size;
-    cmd.version     = version;
-    seen            = '0;
-    payload         = payload_beats(size);
+    cmd.size         = size;
+    cmd.version      = version;
+    common           = no_fields();
+    payload          = payload_beats(size);
 
     for (int i = 2; i < tokens.size(); i++) begin
       key_value(tokens[i], key, value);
+      if (packet_field(key, value, common)) continue;
       case (key)
-        "src": begin
-          cmd.source = int'(number(value, 0, 15));
-          seen[0] = 1;
-        end
-        "grp": begin
-          cmd.group = int'(number(value, 0, 63));
-          seen[1]   = 1;
-        end
-        "seq": begin
-          cmd.seq_number = 32'(number(value, 0, 64'hFFFF_FFFF));
-          seen[2] = 1;
-        end
-        "seed": begin
-          cmd.seed = 32'(number(value, 0, 64'hFFFF_FFFF));
-          seen[3]  = 1;
-        end
         "flags": cmd.flags = int'(number(value, 0, 255));
         "amp": begin
           cmd.amplitude = int'(number(value, 0, 16));
           if (cmd.amplitude == 0) fail("amp=0");
         end
-        "hkeep": cmd.header_keep = int'(number(value, 0, 31));
         "pause": begin
           fields(value, parts);
           if (parts.size() != 2) fail($sformatf("'%s' needs pause=K:N", value));
@@ -178,16 +161,9 @@ package cpr_fdw_tb_pkg;
         end
         "err": begin
           fields(value, parts);
-          case (parts[0])
-            "checksum": cmd.err = ERR_CHECKSUM;
-            "version":  cmd.err = ERR_VERSION;
-            "size":     cmd.err = ERR_SIZE;
-            "truncate": cmd.err = ERR_TRUNCATE;
-            "oversize": cmd.err = ERR_OVERSIZE;
-            "keep":     cmd.err = ERR_KEEP;
-            default:    fail($sformatf("unknown error kind '%s'", value));
-          endcase
+          cmd.err = error_kind(parts[0]);
           case (cmd.err)
+            ERR_FILLBIT: fail("err=fillbit is a router fault");
             ERR_TRUNCATE, ERR_OVERSIZE: begin
               if (parts.size() != 2) fail($sformatf("'%s' needs one argument", value));
               cmd.err_arg = int'(number(parts[1], 0, 1024));
@@ -204,7 +180,12 @@ package cpr_fdw_tb_pkg;
       endcase
     end
 
-    if (seen != '1) fail("pkt needs src, grp, seq and seed");
+    if (common.seen != '1) fail("pkt needs src, grp, seq and seed");
+    cmd.source      = common.source;
+    cmd.group       = common.group;
+    cmd.seq_number  = common.seq_number;
+    cmd.seed        = common.seed;
+    cmd.header_keep = common.header_keep;
     if (cmd.err == ERR_TRUNCATE && cmd.err_arg >= payload) begin
       fail($sformatf("truncate:%0d needs a payload of more than %0d beats", cmd.err_arg, cmd.err_arg
            ));
@@ -223,15 +204,15 @@ package cpr_fdw_tb_pkg;
   // file order, whatever the engine answers, so they do not depend on the
   // design.
   function automatic void read_stimulus(string path);
-    int              fd;
-    logic      [1:0] run_size;
-    logic      [7:0] run_version;
-    string           line;
-    string           tokens      [$];
-    int              start;
-    int              packets;
-    int              last_packet;
-    apb_cmd_t        apb;
+    int             fd;
+    logic     [1:0] run_size;
+    logic     [7:0] run_version;
+    string          line;
+    string          tokens      [$];
+    int             start;
+    int             packets;
+    int             last_packet;
+    apb_cmd_t       apb;
 
     begin_stimulus(path);
     fd = $fopen(path, "r");
@@ -266,8 +247,8 @@ package cpr_fdw_tb_pkg;
         "pkt": begin
           if (start < last_packet) fail("packets must not go back in time");
           last_packet = start;
-          cpr_tb_pkg::source_cmds[0].push_back(engine_source(
-              packet_command(start, packets, tokens, run_size, run_version)));
+          cpr_tb_pkg::source_cmds[0].push_back(
+              engine_source(packet_command(start, packets, tokens, run_size, run_version)));
           packets++;
         end
 

@@ -158,8 +158,9 @@ package cpr_tb_pkg;
     if (cmd.amplitude < 16) begin
       for (int w = 0; w < BEAT_BYTES / 4; w++) begin
         word = data[32*w+:32];
-        data[32*w+:32] = {limit_part(word[31:16], cmd.amplitude),
-                          limit_part(word[15:0], cmd.amplitude)};
+        data[32*w+:32] = {
+          limit_part(word[31:16], cmd.amplitude), limit_part(word[15:0], cmd.amplitude)
+        };
       end
     end
     return data;

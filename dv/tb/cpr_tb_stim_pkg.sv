@@ -132,64 +132,95 @@ package cpr_tb_stim_pkg;
     end
   endfunction
 
-  function automatic packet_cmd_t packet_command(int start, int index, string tokens[$]);
-    packet_cmd_t       cmd;
-    string             key;
-    string             value;
-    string             parts [$];
-    bit          [4:0] seen;
+  // ---------------------------------------------------------------------------
+  // Packet fields common to both testbenches
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int          source;
+    int          group;
+    int unsigned seq_number;
+    int unsigned seed;
+    int          header_keep;
+    bit [3:0]    seen;
+  } packet_fields_t;
 
-    cmd.start       = start;
-    cmd.index       = index;
-    cmd.err         = ERR_NONE;
-    cmd.err_arg     = 0;
-    cmd.header_keep = -1;
-    cmd.reserved    = '0;
-    seen            = '0;
+  function automatic packet_fields_t no_fields();
+    return '{source: 0, group: 0, seq_number: 0, seed: 0, header_keep: -1, seen: '0};
+  endfunction
+
+  // src, grp, seq, seed and hkeep, and 0 for any other key
+  function automatic bit packet_field(string key, string value, inout packet_fields_t common);
+    case (key)
+      "src": begin
+        common.source  = int'(number(value, 0, 15));
+        common.seen[0] = 1;
+      end
+      "grp": begin
+        common.group   = int'(number(value, 0, 63));
+        common.seen[1] = 1;
+      end
+      "seq": begin
+        common.seq_number = 32'(number(value, 0, 64'hFFFF_FFFF));
+        common.seen[2]    = 1;
+      end
+      "seed": begin
+        common.seed    = 32'(number(value, 0, 64'hFFFF_FFFF));
+        common.seen[3] = 1;
+      end
+      "hkeep": common.header_keep = int'(number(value, 0, 31));
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  function automatic err_kind_e error_kind(string name);
+    case (name)
+      "checksum": return ERR_CHECKSUM;
+      "version":  return ERR_VERSION;
+      "size":     return ERR_SIZE;
+      "fillbit":  return ERR_FILLBIT;
+      "truncate": return ERR_TRUNCATE;
+      "oversize": return ERR_OVERSIZE;
+      "keep":     return ERR_KEEP;
+      default:    fail($sformatf("unknown error kind '%s'", name));
+    endcase
+    return ERR_NONE;
+  endfunction
+
+  function automatic packet_cmd_t packet_command(int start, int index, string tokens[$]);
+    packet_cmd_t    cmd;
+    packet_fields_t common;
+    string          key;
+    string          value;
+    string          parts      [$];
+    bit             flags_seen;
+
+    cmd.start    = start;
+    cmd.index    = index;
+    cmd.err      = ERR_NONE;
+    cmd.err_arg  = 0;
+    cmd.reserved = '0;
+    common       = no_fields();
+    flags_seen   = 0;
 
     for (int i = 3; i < tokens.size(); i++) begin
       key_value(tokens[i], key, value);
+      if (packet_field(key, value, common)) continue;
       case (key)
-        "src": begin
-          cmd.source = int'(number(value, 0, 15));
-          seen[0] = 1;
-        end
-        "grp": begin
-          cmd.group = int'(number(value, 0, 63));
-          seen[1]   = 1;
-        end
-        "seq": begin
-          cmd.seq_number = 32'(number(value, 0, 64'hFFFF_FFFF));
-          seen[2] = 1;
-        end
         "flags": begin
-          cmd.flags = int'(number(value, 0, 127));
-          seen[3]   = 1;
+          cmd.flags  = int'(number(value, 0, 127));
+          flags_seen = 1;
         end
-        "seed": begin
-          cmd.seed = 32'(number(value, 0, 64'hFFFF_FFFF));
-          seen[4]  = 1;
-        end
-        "hkeep": cmd.header_keep = int'(number(value, 0, 31));
         "rsv": begin
           cmd.reserved = 24'(number(value, 0, 64'hFF_FFFF));
           if ((cmd.reserved & ~RESERVED_MASK) != '0) begin
-            fail($sformatf("rsv=%s sets bits outside the reserved bits %06h", value,
-                           RESERVED_MASK));
+            fail($sformatf("rsv=%s sets bits outside the reserved bits %06h", value, RESERVED_MASK
+                 ));
           end
         end
         "err": begin
           fields(value, parts);
-          case (parts[0])
-            "checksum": cmd.err = ERR_CHECKSUM;
-            "version":  cmd.err = ERR_VERSION;
-            "size":     cmd.err = ERR_SIZE;
-            "fillbit":  cmd.err = ERR_FILLBIT;
-            "truncate": cmd.err = ERR_TRUNCATE;
-            "oversize": cmd.err = ERR_OVERSIZE;
-            "keep":     cmd.err = ERR_KEEP;
-            default:    fail($sformatf("unknown error kind '%s'", value));
-          endcase
+          cmd.err = error_kind(parts[0]);
           if (cmd.err inside {ERR_TRUNCATE, ERR_OVERSIZE, ERR_KEEP}) begin
             if (parts.size() != 2) fail($sformatf("'%s' needs one argument", value));
             cmd.err_arg = int'(number(parts[1], 0, 1024));
@@ -201,14 +232,20 @@ package cpr_tb_stim_pkg;
       endcase
     end
 
-    if (seen != '1) begin
+    if (common.seen != '1 || !flags_seen) begin
       fail("pkt needs src, grp, seq, flags and seed");
     end
+    cmd.source      = common.source;
+    cmd.group       = common.group;
+    cmd.seq_number  = common.seq_number;
+    cmd.seed        = common.seed;
+    cmd.header_keep = common.header_keep;
     return cmd;
   endfunction
 
   function automatic ctrl_cmd_t idle_control(int start, ctrl_kind_e kind);
-    return '{
+    return
+    '{
         start: start,
         kind: kind,
         port: 0,
@@ -219,7 +256,8 @@ package cpr_tb_stim_pkg;
         pattern: '0,
         pattern_length: 0,
         cycles: 0
-    };
+    }
+    ;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -288,7 +326,7 @@ package cpr_tb_stim_pkg;
     ctrl = idle_control(start, CTRL_READY);
     fields(mode, parts);
     case (parts[0])
-      "on": if (parts.size() != 1) fail("'on' takes no argument");
+      "on":    if (parts.size() != 1) fail("'on' takes no argument");
       "off": begin
         if (parts.size() != 1) fail("'off' takes no argument");
         ctrl.ready = READY_OFF;
@@ -306,7 +344,8 @@ package cpr_tb_stim_pkg;
         ctrl.ready          = READY_PATTERN;
         ctrl.pattern_length = parts[1].len();
         for (int i = 0; i < parts[1].len(); i++) begin
-          if (parts[1][i] != "0" && parts[1][i] != "1") fail($sformatf("bad pattern '%s'", parts[1]));
+          if (parts[1][i] != "0" && parts[1][i] != "1")
+            fail($sformatf("bad pattern '%s'", parts[1]));
           ctrl.pattern[i] = (parts[1][i] == "1");
         end
       end
@@ -335,7 +374,7 @@ package cpr_tb_stim_pkg;
   function automatic void finish_stimulus(int fd, int packets);
     int        dropped;
     int        position;
-    ctrl_cmd_t sorted[$];
+    ctrl_cmd_t sorted   [$];
 
     $fclose(fd);
     if (!ended) begin
@@ -367,8 +406,8 @@ package cpr_tb_stim_pkg;
     ctrl_cmds = sorted;
 
     $display("stimulus %s: %0d packets, %0d APB transfers, %0d controls, end at %0d%s", stim_path,
-             packets, apb_cmds.size(), ctrl_cmds.size(), end_time,
-             (dropped != 0) ? $sformatf(", %0d commands after end not issued", dropped) : "");
+             packets, apb_cmds.size(), ctrl_cmds.size(), end_time, (dropped != 0) ? $sformatf
+             (", %0d commands after end not issued", dropped) : "");
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -393,8 +432,9 @@ package cpr_tb_stim_pkg;
     case (packet.err)
       ERR_TRUNCATE: begin
         if (packet.err_arg >= payload) begin
-          fail($sformatf("truncate:%0d needs a payload of more than %0d beats", packet.err_arg,
-                         packet.err_arg));
+          fail($sformatf(
+               "truncate:%0d needs a payload of more than %0d beats", packet.err_arg, packet.err_arg
+               ));
         end
         cmd.total_beats = 1 + packet.err_arg;
       end

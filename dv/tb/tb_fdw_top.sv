@@ -49,46 +49,46 @@ module tb_fdw_top;
   // ---------------------------------------------------------------------------
   // Bus signals
   // ---------------------------------------------------------------------------
-  logic                          s_tvalid;
-  logic                          s_tready;
-  beat_t                         s_tdata;
-  logic        [           31:0] s_tkeep;
-  logic                          s_tlast;
-  logic                          m_tvalid;
-  logic                          m_tready;
-  beat_t                         m_tdata;
-  logic        [           31:0] m_tkeep;
-  logic                          m_tlast;
+  logic                           s_tvalid;
+  logic                           s_tready;
+  beat_t                          s_tdata;
+  logic        [            31:0] s_tkeep;
+  logic                           s_tlast;
+  logic                           m_tvalid;
+  logic                           m_tready;
+  beat_t                          m_tdata;
+  logic        [            31:0] m_tkeep;
+  logic                           m_tlast;
 
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic        [           13:0] paddr;
-  logic        [           31:0] pwdata;
-  logic        [            3:0] pstrb;
-  logic        [            2:0] pprot;
-  logic                          pready;
-  logic        [           31:0] prdata;
-  logic                          pslverr;
-  logic                          irq;
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic        [            13:0] paddr;
+  logic        [            31:0] pwdata;
+  logic        [             3:0] pstrb;
+  logic        [             2:0] pprot;
+  logic                           pready;
+  logic        [            31:0] prdata;
+  logic                           pslverr;
+  logic                           irq;
 
   // ---------------------------------------------------------------------------
   // Scheduler: controls and reset change at the falling edge
   // ---------------------------------------------------------------------------
-  logic                          reset_next;
-  logic                          reset_begin_next;
-  int                            reset_until;
-  int                            next_ctrl;
-  int                            pace_rate;
-  int                            gap_percent;
-  logic        [           31:0] gap_seed;
-  logic                          gap_load;
-  ready_mode_e                   ready_mode;
-  int                            ready_percent;
-  logic        [           31:0] ready_seed;
+  logic                           reset_next;
+  logic                           reset_begin_next;
+  int                             reset_until;
+  int                             next_ctrl;
+  int                             pace_rate;
+  int                             gap_percent;
+  logic        [            31:0] gap_seed;
+  logic                           gap_load;
+  ready_mode_e                    ready_mode;
+  int                             ready_percent;
+  logic        [            31:0] ready_seed;
   logic        [PATTERN_BITS-1:0] ready_pattern;
-  int                            ready_length;
-  logic                          ready_load;
+  int                             ready_length;
+  logic                           ready_load;
 
   initial begin
     reset_next       = 1'b1;
