@@ -391,9 +391,10 @@ fdw_accuracy          section 3
 5 Target Measurements
 =====================
 
-The compare measures the targets below. The measured column gives the
-figures of the result target of each test, as ``make fdw-test`` runs it
-(``make BUILD=DIR DIR/test/NAME.result``), seed 1.
+The compare measures the targets below. The result column gives the
+figures of the result target of each test (``make one TEST=NAME``), seed 1.
+fdw_load and fdw_commits are the release tests, and the short forms are run
+by ``make fdw-test``.
 
 ===================  ============================================  ==========================  ==========================
 Test                 Measured                                      Target                      Result
@@ -404,13 +405,17 @@ fdw_throughput       input cycles lost between headers of one      0 and 0      
 fdw_gap_free         packets with gap-free input left with gaps    0                           0 of 184
 fdw_clear_race       last W1C edge leaving the cause set minus     1 (section 7.5)             1 (cause kept to +6, count
                      last clear edge keeping the count                                         kept to +5)
-fdw_latency          output header cycle minus input header        32 cycles or fewer          11 cycles at every size
+fdw_latency          output header cycle minus input header        32 cycles or fewer          24 cycles at every size
                      cycle, worst case per size
 fdw_load             packets of 1,024 bytes, rate from header      20,000 at 10 Gb/s or        20,000 at 10.000 Gb/s,
                      to header, packets exact                      more, all exact             all exact
 fdw_commits          commits accepted, packets exact, stale        1,000 commits, all exact    1,001 accepted (the first
                      drops                                                                     is the set-up), 0 refused,
                                                                                                26,819 exact, 1,001 stale
+fdw_load_short       as fdw_load                                   2,000 at 10 Gb/s or more,   2,000 at 10.000 Gb/s,
+                                                                   all exact                   all exact
+fdw_commits_short    as fdw_commits                                100 commits, all exact      101 accepted, 0 refused,
+                                                                                               2,751 exact, 101 stale
 fdw_commit_offsets   command edge minus lookup edge of the         every offset -4 to +4       -7 to +9, twice each
                      boundary header                               seen
 ===================  ============================================  ==========================  ==========================

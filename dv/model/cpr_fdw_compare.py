@@ -379,28 +379,21 @@ def bursts(engine):
 
 
 def target_throughput(engine, matched, results):
-    """Lost cycles within bursts of back-to-back packets. The first packet of
-    a burst may spread its payload while the weight path fills, which is
-    latency and not rate, so its own gaps are shown apart."""
+    """Lost cycles within bursts of back-to-back packets, the first packet of
+    each burst included (section 3.3)."""
     lost_in = lost_out = 0
-    spread = 0
     for burst in bursts(engine):
         burst.sort(key=lambda e: e.header_cycle)
         for before, after in zip(burst, burst[1:]):
             lost_in += max(0, after.header_cycle - before.last_cycle - 1)
         records = [matched.get(id(e)) for e in burst if e.fate == "out"]
         records = [r for r in records if r is not None and not r.cut]
-        for position, record in enumerate(records):
-            gaps = max(0, record.last - record.first - (record.beats - 1))
-            if position == 0:
-                spread = max(spread, gaps)
-            else:
-                lost_out += gaps
+        for record in records:
+            lost_out += max(0, record.last - record.first - (record.beats - 1))
         for before, after in zip(records, records[1:]):
             lost_out += max(0, after.first - before.last - 1)
     results.figure(f"throughput: {lost_in} lost input cycles, {lost_out} lost output cycles "
-                   f"within back-to-back bursts, target 0 (first packet of a burst spread by "
-                   f"up to {spread} idle cycles while the weight path fills)")
+                   f"within back-to-back bursts, target 0")
     results.check(lost_in == 0, f"throughput: {lost_in} input cycles lost")
     results.check(lost_out == 0, f"throughput: {lost_out} output cycles lost")
 
