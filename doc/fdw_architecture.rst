@@ -688,8 +688,12 @@ In the cycle of the commit_done pulse the tables are already idle, while
 STATUS.busy is still set. A command completing in that cycle is refused by
 the control unit itself, counted and flagged as refused, and never reaches
 the tables. A table write or shadow read starting in that cycle completes at
-once with pslverr. An active read is passed on as usual. This keeps the rule
-that a command or write on the edge at which busy clears is refused.
+once with pslverr and never reaches the tables either. One that started a
+cycle earlier is already waiting in the operate state of the tables, which
+see busy clear by then. The control unit keeps it valid, presents it as
+operation 0 so that the tables complete it without effect, and answers
+pslverr. An active read is passed on as usual. This keeps the rule that a
+command or write on the edge at which busy clears is refused.
 
 5.2 Write rules
 ---------------
@@ -779,7 +783,9 @@ cpr_fdw_ctrl_check     APB4 slave rules and master rules, no wait state for
                        with full strobes, layout within the payload, counters
                        only rise unless cleared, irq registered, busy
                        clearing exactly at the edge that sets the commit
-                       done cause, no command passed on in that cycle
+                       done cause, no command, table write or shadow read
+                       passed on in that cycle, and every write or shadow
+                       read that completes while busy is set refused
 cpr_fdw_ingress_check  lookup timing, credit and FIFO bounds, framing to P at
                        the FIFO output, one descriptor per payload beat, a
                        stop exactly when a wait count kept from the input

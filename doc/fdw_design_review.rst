@@ -9,7 +9,7 @@ The engine's plan was reviewed before any RTL was written, by working
 concrete cases through it at its limits, at errors and mode changes, and
 against its budgets. Findings D1 to D5 come from the review of the plan, and
 D6 to D15 from a second review of the interface specification before the
-RTL was tested, and D16 to D22 from the review of the input stop limit, the
+RTL was tested, and D16 to D23 from the review of the input stop limit, the
 gap-free output and the busy edge in section 3. They are listed below with their fixes. Section numbers refer to the Campobasso-PR Weighting Engine
 Interface Specification. The last column names the tests that cover each
 finding, and section 2 states which of them pass.
@@ -108,7 +108,7 @@ finding, and section 2 states which of them pass.
      - medium
      - First stated as a rule of the input. Now the input stop limit
        INPUT_STOP completes the packet as a truncated one and discards its
-       late tail (sections 5.4 and 7.4, and D16 to D22).
+       late tail (sections 5.4 and 7.4, and D16 to D23).
      - fdw_input_stop, fdw_stop_commit
    * - D10 Counting identity not observable
      - The identity of packets in, out, drops and held packets was false
@@ -159,7 +159,8 @@ finding, and section 2 states which of them pass.
 ==============================
 
 Every test named in the last column of the tables passes in make test, and
-so do fdw_accuracy and unit_fdw_weight. D21 and D22 have no test. No engine
+so do fdw_accuracy and unit_fdw_weight. D21 and D22 have no test, and D23
+has no test in the suite. No engine
 formal proofs have been written, so the epoch proof that the plan names for
 D1 and D2 has not been run.
 
@@ -305,3 +306,16 @@ The faults found in these cases are listed below with their fixes.
      - low
      - Stated in section 5.4.
      - none
+   * - D23 Shadow write on the done pulse
+     - A TABLE_OP write that entered the tables one cycle before the done
+       pulse waits in their operate state, where the tables already see
+       busy clear. The control unit answered pslverr, yet the shadow entry
+       was written and the access was dropped while the tables still held
+       it. A sweep of the write across the done edge showed this at one
+       offset.
+     - high
+     - The control unit keeps such an access valid and turns it into
+       operation 0, so the tables complete it without effect, and answers
+       pslverr (section 7.5).
+     - cpr_fdw_ctrl_check in every test, the sweep of writes, shadow reads
+       and commands across the done edge (run once, not kept)
