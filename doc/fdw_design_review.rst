@@ -236,6 +236,12 @@ inside an open packet.
      - The tables are idle, STATUS.busy still reads 1 and the done cause is
        set at the coming edge. The control unit refuses the command.
      - Refused, as on any edge at which busy clears (D20)
+   * - Table write one cycle before the done pulse
+     - The write enters the tables while they are busy and waits one cycle
+       in their operate state. In that cycle the tables are idle and the
+       done pulse is high, so the tables would write the entry at the edge
+       that clears STATUS.busy.
+     - Refused without effect (D23)
 
 3.2 Findings
 ------------
