@@ -86,8 +86,10 @@ module cpr_fdw_egress
   // skid entry fills only when the output holds a beat that is not taken.
   // A header is shown only once its first payload beat has reached the
   // egress, so the packet leaves without gaps when its weights come one per
-  // cycle. The first payload beat is never a header, because every packet
-  // that leaves has P payload beats.
+  // cycle. tvalid therefore takes the lanes output register through two
+  // gates, because a release one cycle later would cost a cycle between
+  // back-to-back packets. The first payload beat is never a header, because
+  // every packet that leaves has P payload beats.
   assign first_beat_ready = skid_valid || (in.valid && !in.header);
   assign out_shown        = out_valid && (!out_header || first_beat_ready);
 
