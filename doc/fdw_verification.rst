@@ -141,7 +141,7 @@ swap                                from the retirement to the drain bound of th
                                     of epoch E
 end of the copy-back                swap plus 16 + 2 Dm + (P + 1) Da, plus 2, plus one cycle
                                     for each dropped header-only packet looked up meanwhile
-last beat of a packet (drain bound) see below
+drain bound of a packet             see below
 counter and cause events            their cycle plus 6 (registered updates; the specification
                                     gives no bound, and fdw_clear_race saw a sequence error
                                     counted 4 edges after its lookup)
@@ -218,7 +218,10 @@ busy and done          once a STATUS read shows busy clear after an accepted com
 =====================  ======================================================================
 
 The busy and done check judges a commit only when the done cause was cleared
-after the previous commit was seen done, because the cause is sticky.
+after the previous commit was seen done, because the cause is sticky. A STATUS read that shows busy clear while the
+model's windows leave the end of the commit open closes the commit at that
+read, so an active table read started after it must return the new copy
+(section 9.3).
 
 2.6 Input stop
 --------------
@@ -374,6 +377,11 @@ fdw_gap_free          bursts of four packets without gaps at every size and ever
                       with A up to 32, output ready
 fdw_clear_race        a sequence error against a W1C of its cause, then against a clear of its
                       counter, each write swept over 13 edges around the header
+fdw_count_limit       every counter deposited 2 to 40 below 2^32 by the testbench, at the path
+                      that the Weighting Engine Microarchitecture gives, then driven past
+                      2^32 - 1 by packets in and out, saturated samples, malformed, sequence error,
+                      unmapped, stale and range error packets, late and refused commits, each
+                      read over APB as 0xFFFFFFFF
 fdw_random_1 to 3     five traffic phases of random pacing, gaps, tready mode, faults and flags,
                       separated by quiet gaps with random locked-register, table, interrupt
                       enable and commit changes
@@ -454,6 +462,7 @@ packet stopped by the input stop limit                 fdw_input_stop, fdw_stop_
 wait one cycle short of the input stop limit           fdw_input_stop
 input stop limit changed while a packet waits          fdw_input_stop
 tail of a stopped packet after the stop                fdw_input_stop, fdw_stop_commit
+busy seen clear inside the commit window               fdw_stop_commit
 idle count at IDLE before the arm                      fdw_idle_arm
 active read across a swap                              fdw_read_swap
 =====================================================  ===================
@@ -477,7 +486,8 @@ The following is not checked:
   fdw_clear_race. The model allows either value when the event window meets
   the write. fdw_clear_race finds the edge from the two sweeps and assumes
   that the count and the cause of one event change on the same edge.
-- Counter saturation at 2^32 - 1.
+- Counter saturation from a count that real events built up. fdw_count_limit
+  starts each counter from a deposited value.
 - The copy-back bound while a header-only packet is accepted, which the
   specification does not give. The model applies the bound of section 7.4
   as if every packet had a payload beat.

@@ -4,12 +4,8 @@
 
 module tb_fdw_top;
 
-  import cpr_tb_pkg::beat_t;
-  import cpr_tb_pkg::ready_mode_e;
-  import cpr_tb_pkg::READY_ON;
-  import cpr_tb_pkg::log_line;
-  import cpr_tb_pkg::violation;
-  import cpr_fdw_tb_pkg::*;
+  import cpr_tb_pkg::*;
+  import cpr_fdw_tb_pkg::read_stimulus;
 
   localparam int RESET_CYCLES = 32;
   localparam int DRAIN_DEFAULT = 2_000;
@@ -90,7 +86,7 @@ module tb_fdw_top;
   ready_mode_e                   ready_mode;
   int                            ready_percent;
   logic        [           31:0] ready_seed;
-  logic        [PATTERN_MAX-1:0] ready_pattern;
+  logic        [PATTERN_BITS-1:0] ready_pattern;
   int                            ready_length;
   logic                          ready_load;
 
@@ -168,7 +164,10 @@ module tb_fdw_top;
   logic apb_completed;
   logic apb_pending;
 
-  cpr_fdw_axis_source u_source (
+  cpr_axis_source #(
+      .PORT       (0),
+      .SINGLE_PORT(1)
+  ) u_source (
       .clk             (clk),
       .cycle           (cycle),
       .reset_begin_next(reset_begin_next),
@@ -186,7 +185,10 @@ module tb_fdw_top;
       .packets_sent    (source_packets)
   );
 
-  cpr_fdw_axis_sink u_sink (
+  cpr_axis_sink #(
+      .PORT       (0),
+      .SINGLE_PORT(1)
+  ) u_sink (
       .clk             (clk),
       .rst_n           (rst_n),
       .cycle           (cycle),
@@ -269,6 +271,43 @@ module tb_fdw_top;
       .pslverr      (pslverr),
       .irq          (irq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Counter deposits, at the falling edge of their cycle
+  // ---------------------------------------------------------------------------
+  // The counter registers load only with an event or a clear, so a value
+  // written here stays until the next one. The paths are those of the
+  // Weighting Engine Microarchitecture.
+  int deposit_next;
+
+  initial deposit_next = 0;
+
+  always @(negedge clk) begin
+    while (deposit_next < ctrl_cmds.size() && ctrl_cmds[deposit_next].start <= cycle) begin
+      if (ctrl_cmds[deposit_next].kind == CTRL_DEPOSIT && ctrl_cmds[deposit_next].start == cycle
+          && rst_n === 1'b1) begin
+        deposit(ctrl_cmds[deposit_next].port, ctrl_cmds[deposit_next].seed);
+      end
+      deposit_next++;
+    end
+  end
+
+  task automatic deposit(int index, logic [31:0] value);
+    case (index)
+      0: u_dut.u_ctrl.u_counters.g_counter[0].value_q = value;
+      1: u_dut.u_ctrl.u_counters.g_counter[1].value_q = value;
+      2: u_dut.u_ctrl.u_counters.g_counter[2].value_q = value;
+      3: u_dut.u_ctrl.u_counters.g_counter[3].value_q = value;
+      4: u_dut.u_ctrl.u_counters.g_counter[4].value_q = value;
+      5: u_dut.u_ctrl.u_counters.g_counter[5].value_q = value;
+      6: u_dut.u_ctrl.u_counters.g_counter[6].value_q = value;
+      7: u_dut.u_ctrl.u_counters.g_counter[7].value_q = value;
+      8: u_dut.u_ctrl.u_counters.g_counter[8].value_q = value;
+      9: u_dut.u_ctrl.u_counters.g_counter[9].value_q = value;
+      default: ;
+    endcase
+    log_line($sformatf("deposit %0d %0d %08h", cycle, index, value));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Interrupt log
