@@ -363,7 +363,8 @@ fdw_commits_short     fdw_commits with 100 commits
 fdw_input_stop        pauses before a payload beat one cycle short of the limit, at it and past
                       it with a late tail, a stop right after the header, the limit lowered
                       below the count and raised while a packet waits, the limit off, a limit
-                      of one cycle, a stopped packet dropped as unmapped, and a packet queued
+                      of one cycle, a stopped packet dropped as unmapped and one dropped by its
+                      header check, a limit written with one strobe, and a packet queued
                       behind each tail
 fdw_stop_commit       a packet stopped in mid-payload with a commit armed behind it at limits
                       of 256, 400 and 60 cycles, the idle retirement and swap after the stop,

@@ -1208,16 +1208,20 @@ def test_input_stop(stim):
         ("limit back to its reset value", None, (None, 0x100)),
         ("limit of one cycle", "30:2", (None, 1)),
         ("dropped while stopped", "12:600", (None, 0x100)),
+        ("dropped by its header check while stopped", "7:600", None),
+        ("limit written with the low strobe only", "9:280", (None, (0xAB05, 0x1))),
     ]
     for number, (label, pause, write) in enumerate(plan):
         stim.comment(label)
         if write is not None:
             offset, value = write
             moment = time + offset if offset is not None else time - 200
-            stim.write(INPUT_STOP, value, moment)
+            data, strobe = value if isinstance(value, tuple) else (value, None)
+            stim.write(INPUT_STOP, data, moment, strobe=strobe)
             stim.read(INPUT_STOP)
-        source, group = sources[1] if label.startswith("dropped") else sources[0]
-        stim.packet(time, source, group, seq + number, amp=14, pause=pause)
+        source, group = sources[1] if label == "dropped while stopped" else sources[0]
+        err = "checksum" if "header check" in label else None
+        stim.packet(time, source, group, seq + number, amp=14, pause=pause, err=err)
         stim.packet(time + 5, sources[0][0], sources[0][1], seq + number, amp=14)
         time += spacing
         stim.read(COUNTER + 4 * 2, time - 100)
