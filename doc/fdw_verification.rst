@@ -510,10 +510,6 @@ The following is not checked:
 - Which copy an active read spanning a swap returns. The model allows either
   copy inside the swap window, so fdw_read_swap checks the data against the
   two copies and not against the edge of the RAM read.
-- s_axis_tready, m_axis_tvalid and pready in the first cycle of a reset. The
-  log records only completed transfers, and the testbench checks these
-  levels from the second edge of a reset. irq is checked from the first edge
-  by the compare.
 - Cycle-level tvalid and tready protocol, which the testbench checks and
   reports as violation lines.
 - Input tready while the output is not surely ready, and in the first four
