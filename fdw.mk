@@ -22,6 +22,8 @@ FDW_MACRO_MODELS = $(foreach m,$(FDW_MACROS),$(PDK_SRAM)/verilog/$(m).v) \
                    $(PDK_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
                    $(PDK_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 FDW_SLANG     ?= slang -q
+# Small build of the formal proofs
+FDW_SMALL_PARAMS := -GMAP_DEPTH=16 -GMODEL_DEPTH=4 -GPAYLOAD_SHIFT=2
 
 # -----------------------------------------------------------------------------
 # Tests, longest first as listed
@@ -45,11 +47,13 @@ fdw-lint:
 	@mkdir -p $(BUILD)/fdw_lint
 	$(VERILATOR_LINT) -f $(FDW_RTL_F) --top-module $(FDW_TOP)
 	$(VERILATOR_LINT) -f $(FDW_RTL_F) -f $(FDW_CHECK_F) --top-module $(FDW_TOP)
+	$(VERILATOR_LINT) -f $(FDW_RTL_F) --top-module $(FDW_TOP) $(FDW_SMALL_PARAMS)
 	@printf '%s\n' '`verilator_config' 'lint_off -file "$(PDK_SRAM)/*"' > $(BUILD)/fdw_lint/kit.vlt
 	$(VERILATOR_LINT) $(BUILD)/fdw_lint/kit.vlt -f $(FDW_RTL_F) -DCPR_SRAM_MACROS -DFUNCTIONAL \
 	  $(FDW_MACRO_MODELS) --top-module $(FDW_TOP)
 	$(FDW_SLANG) -f $(FDW_RTL_F) --top $(FDW_TOP)
 	$(FDW_SLANG) -f $(FDW_RTL_F) -f $(FDW_CHECK_F) --top $(FDW_TOP)
+	$(FDW_SLANG) -f $(FDW_RTL_F) --top $(FDW_TOP) $(subst -G,-G ,$(FDW_SMALL_PARAMS))
 	$(FDW_SLANG) -f $(FDW_RTL_F) -DCPR_SRAM_MACROS -DFUNCTIONAL $(FDW_MACRO_MODELS) --top $(FDW_TOP)
 	@echo "fdw-lint: passed"
 
@@ -60,6 +64,8 @@ fdw-elab:
 	@mkdir -p $(BUILD)/fdw_elab
 	$(call syn_elab,$(FDW_RTL_F),$(FDW_TOP),$(BUILD)/fdw_elab/elab.log) \
 	  || { cat $(BUILD)/fdw_elab/elab.log; exit 1; }
+	$(call syn_elab,$(FDW_RTL_F) $(FDW_SMALL_PARAMS),$(FDW_TOP),$(BUILD)/fdw_elab/elab_small.log) \
+	  || { cat $(BUILD)/fdw_elab/elab_small.log; exit 1; }
 	@echo "fdw-elab: passed"
 
 # -----------------------------------------------------------------------------

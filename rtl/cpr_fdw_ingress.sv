@@ -4,7 +4,9 @@
 
 module cpr_fdw_ingress
   import cpr_fdw_pkg::*;
-(
+#(
+    parameter int PAYLOAD_SHIFT = 0
+) (
     input logic    clk,
     input logic    rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only version, size and layout are used here
@@ -39,8 +41,8 @@ module cpr_fdw_ingress
   localparam int DECIDE_STAGE = DELAY_STAGES - 1;
   localparam int OCCUPANCY_BITS = $clog2(DATA_FIFO_DEPTH + 1);
   // Every queued header but the newest has its whole payload behind it
-  localparam int PACKET_BEATS_MIN = 9;
-  localparam int EPOCH_FIFO_DEPTH = (DATA_FIFO_DEPTH - 1) / PACKET_BEATS_MIN + 1;
+  localparam int PACKET_BEATS_MIN = (8 >> PAYLOAD_SHIFT) + 1;
+  localparam int EPOCH_FIFO_DEPTH = 1 << $clog2((DATA_FIFO_DEPTH - 1) / PACKET_BEATS_MIN + 1);
 
   typedef logic [OCCUPANCY_BITS-1:0] occupancy_t;
   typedef logic [$clog2(EPOCH_FIFO_DEPTH+1)-1:0] epoch_count_t;
@@ -144,7 +146,7 @@ module cpr_fdw_ingress
   // ---------------------------------------------------------------------------
   // Antenna and channel of a payload beat
   // ---------------------------------------------------------------------------
-  assign payload_bits  = payload_log2(cfg.size);
+  assign payload_bits  = payload_log2(cfg.size) - log2_t'(PAYLOAD_SHIFT);
   assign antenna_shift = payload_bits - cfg.antennas_log2;
   assign channel_shift = antenna_shift - cfg.channels_log2;
   assign antenna_mask  = beat_index_t'((1 << antenna_shift) - 1);

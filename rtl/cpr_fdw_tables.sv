@@ -4,7 +4,10 @@
 
 module cpr_fdw_tables
   import cpr_fdw_pkg::*;
-(
+#(
+    parameter int MAP_DEPTH   = MAP_ENTRIES,
+    parameter int MODEL_DEPTH = ANTENNAS
+) (
     input logic                    clk,
     input logic                    rst_n,
     input config_t                 cfg,
@@ -73,7 +76,10 @@ module cpr_fdw_tables
   // The map is not read while the clear runs, and the header is unmapped
   assign lookup_read = lookup.req_valid && cleared;
 
-  cpr_fdw_tables_store u_store (
+  cpr_fdw_tables_store #(
+      .MAP_DEPTH  (MAP_DEPTH),
+      .MODEL_DEPTH(MODEL_DEPTH)
+  ) u_store (
       .clk               (clk),
       .rst_n             (rst_n),
       .active            (active),
@@ -159,7 +165,7 @@ module cpr_fdw_tables
   assign antenna_end = {1'b0, decide_entry.first_antenna}
                      + ((ANTENNA_BITS + 1)'(1) << cfg.antennas_log2);
   assign decide_unmapped = decide_map_check_q
-                        && (!decide_entry.valid || (antenna_end > (ANTENNA_BITS + 1)'(ANTENNAS)));
+                        && (!decide_entry.valid || (antenna_end > (ANTENNA_BITS + 1)'(MODEL_DEPTH)));
   assign unmapped_valid = decide_valid_q && decide_unmapped;
 
   always_ff @(posedge clk) begin

@@ -19,7 +19,7 @@ module cpr_fdw_tables_copy #(
 );
 
   localparam int INDEX_BITS = $clog2(ENTRIES);
-  localparam int WORD_BITS = 32;
+  localparam int WORD_BITS = (ENTRIES >= 64) ? 32 : ENTRIES / 2;
   localparam int BIT_INDEX_BITS = $clog2(WORD_BITS);
   localparam int WORDS = ENTRIES / WORD_BITS;
   localparam int WORD_INDEX_BITS = $clog2(WORDS);

@@ -4,7 +4,10 @@
 
 module cpr_fdw_tables_store
   import cpr_fdw_pkg::*;
-(
+#(
+    parameter int MAP_DEPTH   = MAP_ENTRIES,
+    parameter int MODEL_DEPTH = ANTENNAS
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              active,
@@ -12,10 +15,13 @@ module cpr_fdw_tables_store
     input  logic                              copying,
     input  logic                              lookup_read,
     input  logic                              lookup_copy,
+    // A reduced build leaves the high index bits unread
+    /* verilator lint_off UNUSEDSIGNAL */
     input  map_index_t                        lookup_index,
     input  logic                              model_read,
     input  logic                              model_copy,
     input  antenna_t                          model_antenna,
+    /* verilator lint_on UNUSEDSIGNAL */
     output map_entry_t                        map_data          [2],
     output model_entry_t                      model_data        [2],
     input  logic                              access_valid,
@@ -39,6 +45,12 @@ module cpr_fdw_tables_store
     ACCESS_DONE
   } access_state_e;
 
+  localparam int MAP_ADDRESS_BITS = $clog2(MAP_DEPTH);
+  localparam int MODEL_ADDRESS_BITS = $clog2(MODEL_DEPTH);
+
+  typedef logic [MAP_ADDRESS_BITS-1:0] map_address_t;
+  typedef logic [MODEL_ADDRESS_BITS-1:0] model_address_t;
+
   // ---------------------------------------------------------------------------
   // Clear after reset
   // ---------------------------------------------------------------------------
@@ -52,13 +64,13 @@ module cpr_fdw_tables_store
       clear_index_q <= '0;
     end else if (!cleared_q) begin
       clear_index_q <= clear_index_q + 1'b1;
-      if (clear_index_q == map_index_t'(MAP_ENTRIES - 1)) begin
+      if (clear_index_q == map_index_t'(MAP_DEPTH - 1)) begin
         cleared_q <= 1'b1;
       end
     end
   end
 
-  assign clear_model = (clear_index_q < map_index_t'(ANTENNAS));
+  assign clear_model = (clear_index_q < map_index_t'(MODEL_DEPTH));
 
   // ---------------------------------------------------------------------------
   // Weight path use of each RAM
@@ -74,26 +86,26 @@ module cpr_fdw_tables_store
   // ---------------------------------------------------------------------------
   // Copy-back, active to shadow, in cycles free of the weight path
   // ---------------------------------------------------------------------------
-  logic       map_mark;
-  logic       model_mark;
-  logic       map_copy_read;
-  logic       map_copy_write;
-  map_index_t map_copy_read_index;
-  map_index_t map_copy_write_index;
-  logic       model_copy_read;
-  logic       model_copy_write;
-  antenna_t   model_copy_read_index;
-  antenna_t   model_copy_write_index;
-  logic       map_copy_idle;
-  logic       model_copy_idle;
+  logic           map_mark;
+  logic           model_mark;
+  logic           map_copy_read;
+  logic           map_copy_write;
+  map_address_t   map_copy_read_index;
+  map_address_t   map_copy_write_index;
+  logic           model_copy_read;
+  logic           model_copy_write;
+  model_address_t model_copy_read_index;
+  model_address_t model_copy_write_index;
+  logic           map_copy_idle;
+  logic           model_copy_idle;
 
   cpr_fdw_tables_copy #(
-      .ENTRIES(MAP_ENTRIES)
+      .ENTRIES(MAP_DEPTH)
   ) u_map_copy (
       .clk        (clk),
       .rst_n      (rst_n),
       .mark_valid (map_mark),
-      .mark_index (access_index),
+      .mark_index (access_index[MAP_ADDRESS_BITS-1:0]),
       .run        (copying),
       .port_free  (!map_weight_use[active]),
       .read_valid (map_copy_read),
@@ -104,12 +116,12 @@ module cpr_fdw_tables_store
   );
 
   cpr_fdw_tables_copy #(
-      .ENTRIES(ANTENNAS)
+      .ENTRIES(MODEL_DEPTH)
   ) u_model_copy (
       .clk        (clk),
       .rst_n      (rst_n),
       .mark_valid (model_mark),
-      .mark_index (access_index[ANTENNA_BITS-1:0]),
+      .mark_index (access_index[MODEL_ADDRESS_BITS-1:0]),
       .run        (copying),
       .port_free  (!model_weight_use[active]),
       .read_valid (model_copy_read),
@@ -233,27 +245,27 @@ module cpr_fdw_tables_store
   // RAM ports, clear first, then the weight path, the copy-back and APB
   // ---------------------------------------------------------------------------
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
-    logic         map_enable;
-    logic         map_write;
-    map_index_t   map_address;
-    map_entry_t   map_write_data;
-    logic         model_enable;
-    logic         model_write;
-    antenna_t     model_address;
-    model_entry_t model_write_data;
-    logic         access_here;
+    logic           map_enable;
+    logic           map_write;
+    map_address_t   map_address;
+    map_entry_t     map_write_data;
+    logic           model_enable;
+    logic           model_write;
+    model_address_t model_address;
+    model_entry_t   model_write_data;
+    logic           access_here;
 
     assign access_here = access_issue && (access_copy == 1'(copy));
 
     always_comb begin
       map_enable     = 1'b0;
       map_write      = 1'b0;
-      map_address    = lookup_index;
+      map_address    = lookup_index[MAP_ADDRESS_BITS-1:0];
       map_write_data = '0;
       if (!cleared_q) begin
         map_enable  = 1'b1;
         map_write   = 1'b1;
-        map_address = clear_index_q;
+        map_address = clear_index_q[MAP_ADDRESS_BITS-1:0];
       end else if (map_weight_use[copy]) begin
         map_enable = 1'b1;
       end else if (map_copy_read && (active == 1'(copy))) begin
@@ -267,7 +279,7 @@ module cpr_fdw_tables_store
       end else if (access_here && !access_model) begin
         map_enable     = 1'b1;
         map_write      = access_write;
-        map_address    = access_index;
+        map_address    = access_index[MAP_ADDRESS_BITS-1:0];
         map_write_data = access_write_map;
       end
     end
@@ -275,12 +287,12 @@ module cpr_fdw_tables_store
     always_comb begin
       model_enable     = 1'b0;
       model_write      = 1'b0;
-      model_address    = model_antenna;
+      model_address    = model_antenna[MODEL_ADDRESS_BITS-1:0];
       model_write_data = '0;
       if (!cleared_q) begin
         model_enable  = clear_model;
         model_write   = 1'b1;
-        model_address = clear_index_q[ANTENNA_BITS-1:0];
+        model_address = clear_index_q[MODEL_ADDRESS_BITS-1:0];
       end else if (model_weight_use[copy]) begin
         model_enable = 1'b1;
       end else if (model_copy_read && (active == 1'(copy))) begin
@@ -294,14 +306,14 @@ module cpr_fdw_tables_store
       end else if (access_here && access_model) begin
         model_enable     = 1'b1;
         model_write      = access_write;
-        model_address    = access_index[ANTENNA_BITS-1:0];
+        model_address    = access_index[MODEL_ADDRESS_BITS-1:0];
         model_write_data = access_write_model;
       end
     end
 
     cpr_ram_sp #(
         .WIDTH(MAP_ENTRY_BITS),
-        .DEPTH(MAP_ENTRIES)
+        .DEPTH(MAP_DEPTH)
     ) u_map (
         .clk       (clk),
         .enable    (map_enable),
@@ -313,7 +325,7 @@ module cpr_fdw_tables_store
 
     cpr_ram_sp #(
         .WIDTH      (MODEL_ENTRY_BITS),
-        .DEPTH      (ANTENNAS),
+        .DEPTH      (MODEL_DEPTH),
         .MACRO_DEPTH(ANTENNAS)
     ) u_model (
         .clk       (clk),

@@ -4,7 +4,11 @@
 
 module cpr_fdw_top
   import cpr_fdw_pkg::*;
-(
+#(
+    parameter int MAP_DEPTH     = MAP_ENTRIES,
+    parameter int MODEL_DEPTH   = ANTENNAS,
+    parameter int PAYLOAD_SHIFT = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -67,7 +71,9 @@ module cpr_fdw_top
   // ---------------------------------------------------------------------------
   // Input and tables
   // ---------------------------------------------------------------------------
-  cpr_fdw_ingress u_ingress (
+  cpr_fdw_ingress #(
+      .PAYLOAD_SHIFT(PAYLOAD_SHIFT)
+  ) u_ingress (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
@@ -87,7 +93,10 @@ module cpr_fdw_top
       .idle         (ingress_idle)
   );
 
-  cpr_fdw_tables u_tables (
+  cpr_fdw_tables #(
+      .MAP_DEPTH  (MAP_DEPTH),
+      .MODEL_DEPTH(MODEL_DEPTH)
+  ) u_tables (
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg      (cfg),
