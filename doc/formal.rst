@@ -996,3 +996,313 @@ when run alone.
   and its cut record copies.
 * Release order and fill identity, which belong to the stream proof
   (section 4).
+
+9 Weighting engine
+==================
+
+9.1 Build and harness
+---------------------
+
+The engine's proofs run at a small build of cpr_fdw_top, set by three
+parameters of the top level whose defaults give the full size. The values
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - Parameter
+     - Full build
+     - Small build
+     - Effect
+   * - MAP_DEPTH
+     - 1,024
+     - 16
+     - context map entries of each copy, and the length of the clear
+   * - MODEL_DEPTH
+     - 256
+     - 4
+     - antenna model entries of each copy, and the unmapped limit A0 + A
+   * - PAYLOAD_SHIFT
+     - 0
+     - 2
+     - payload beats of every size divided by 2^PAYLOAD_SHIFT
+
+With size code 0 the small build therefore has P = 2 payload beats, and A
+and C are 1 or 2 with A C at most 2. `make lint` checks the small build with
+Verilator and slang, and `make elab` elaborates it. The checkers under
+rtl/check assume the full size and are not bound in the small build.
+
+The harness (formal/fdw/cpr_fdw_formal.sv) instantiates cpr_fdw_top at the
+small build. The ingress, the tables with their commit unit, copy-back
+scheduler and RAM port selection, the lanes' join and flow control, the
+egress and every FIFO run as designed. The harness drives the packet input,
+the output tready and the commit commands from free inputs. Byte 0 of every
+input beat carries its number, counted from 1, byte 7 of a header carries the
+sequence (0 to 255), and all other bytes are zero. At most four headers are
+taken in a run, and reset is applied once at the start.
+
+9.2 Abstractions
+----------------
+
+The units and nets below are replaced or cut, and each row gives what the
+replacement leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Part
+     - Replacement
+     - Left out
+   * - weight path (cpr_fdw_phase, cpr_fdw_rotor)
+     - formal/fdw/cpr_fdw_phase_formal.sv and cpr_fdw_rotor_formal.sv. The
+       model reads and the packet release are the assignments of the real
+       phase unit. The gain of each model entry is taken at the stage of the
+       real unit and pushed into the real weight FIFO as the weight, with -1
+       as its imaginary part. The path is 4 cycles long instead of 13.
+     - delay, frequency, phase and weight arithmetic, the quarter-wave table,
+       range errors and the real latency of the path
+   * - lanes (cpr_fdw_lane)
+     - formal/fdw/cpr_fdw_lane_formal.sv, with the stage loads of the real
+       lane. The unit weight of a header returns the sample unchanged, and
+       any other weight puts its low 16 bits in the upper half of lane 0 and
+       keeps the in-phase part of the sample in the lower half.
+     - products, rounding, shift and saturation
+   * - table RAMs
+     - The map read data of each copy is a constant entry (valid and A0
+       free, frequency 0). The model read data of copy c is a tag of c and
+       of the RAM address read in the cycle before, placed in the gain.
+     - table contents, table writes and the data moved by the copy-back
+   * - control unit
+     - The configuration is held at size code 0, LAYOUT as above, LAG 0 to
+       3, JUMP 1 to 15 and IDLE 0 to 7, chosen freely at reset. Commit
+       commands are one-cycle pulses with a free re-base bit and N from 0 to
+       255, in any cycle. There are no table accesses.
+     - APB, register rules, counters, interrupt and settings changed under
+       traffic
+   * - header check and clear
+     - The result of the header check is free for every header. The clear
+       index is held at its last value, so the clear ends one cycle after
+       reset.
+     - the checksum, version and size checks, partial tkeep, and the clear
+       itself
+
+A weight therefore names the copy and the model address that the packet
+read, and the output shows each beat's number beside the tag of its weight.
+
+9.3 Properties
+--------------
+
+The harness keeps a record of every header: its beat number, sequence,
+payload beats taken before tlast, the result of its header check, and for a
+looked-up header the copy and epoch that the Campobasso-PR Weighting Engine
+Interface Specification, section 7.2, gives it from the commit state before
+the lookup edge (the shadow copy and E + 1 while a commit is armed or
+retiring and d(n, B) >= 0, the active copy and E otherwise). Lookups,
+answers and model reads are matched to the records in header order.
+
+The epoch task asserts in every cycle:
+
+* every accepted answer carries the recorded copy, epoch and the A0 of the
+  map entry of that copy;
+* every model read is made by the oldest accepted packet with reads left,
+  for its next antenna, from its recorded copy, and that copy holds the
+  packet's epoch: it is the active copy at E, or the shadow copy at E + 1
+  while a commit is armed or retiring (not while it copies back);
+* a swap never leaves an accepted packet of the old active copy with a model
+  read to make, and never falls on the edge of a counted lookup that takes
+  the old active copy;
+* E and the active copy change together, by one, and only at the end of a
+  retiring state;
+* every output header carries its packet's epoch and the weighted flag, and
+  every payload beat carries the tag of its packet's copy and of the antenna
+  of its beat.
+
+The stream task asserts in every cycle:
+
+* each lookup belongs to the next header that passed the check and carries
+  its sequence;
+* each sequence error, unmapped and stale event follows exactly one answer
+  with that result;
+* each output header belongs to the next packet in header order that was
+  not dropped, and that packet was accepted, so no packet leaves twice,
+  ahead of an earlier one or after a drop;
+* payload beat i of an output packet is input payload beat i of the packet,
+  or zero where a truncated packet was padded, there are exactly P payload
+  beats with tlast on the last only, and tkeep is all ones;
+* packets out plus counted drops never exceed headers in.
+
+The progress task holds the output ready and asserts:
+
+* a packet whose header was taken while the engine was idle sends its header
+  within 11 cycles of the header beat in, or is dropped;
+* an armed commit retires at the edge of a lookup that is not a sequence
+  error and has d(n, B) >= LAG, unless a command is accepted on that edge;
+* a retiring commit swaps within 2 cycles once no packet of the active copy
+  is in flight;
+* the copy-back after a swap ends within 16 cycles, the bound of section 7.4
+  of the specification with no entry written.
+
+The tables hold a packet in flight until the descriptor of its last payload
+beat, which comes after its last model read when an antenna spans several
+beats or the input pauses inside the last antenna. The swap bound is
+therefore counted from that descriptor, and the swap can come later than
+the point that section 7.4 of the specification names.
+
+The properties are also concurrent assertions in cpr_fdw_top_check, bound
+to cpr_fdw_top in every engine test at full size, with queues of the
+accepted answers in place of the fixed record. It asserts the copy and epoch
+of every answer, that every model read takes the copy holding its packet's
+epoch, the epoch of every output header, the swap and epoch rules above,
+the sequence of every output header in answer order, that headers in equal
+packets out plus counted drops whenever the engine is idle between packets,
+the retirement at the lag and the swap bound. Its header bound is the 32
+cycles of the specification (section 11) for a header taken at an idle
+engine while the output stays ready, and its swap bound counts from the last
+descriptor of every packet of the active copy in flight since its lookup.
+The antenna of each model read and the payload beats are not checked there,
+because the tests compare every output sample with the reference model.
+
+9.4 Depth and results
+---------------------
+
+Every task is a bounded run from reset with abc bmc3: the epoch task to 21
+cycles, the stream and progress tasks to 24. A reach task asserts that its
+event never happens and passes when the engine finds the cycle at which it
+does, which shows that the event lies inside the depth of the bounded task
+named beside it, at whose depth it runs. The reach tasks and the first cycle
+of each event are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Task
+     - Event
+     - First cycle
+   * - fdw_done_reach
+     - commit done after a swap (progress)
+     - 7
+   * - fdw_stall_reach
+     - a packet stalled at the input across a retirement and the swap makes
+       its next model read from the new active copy (epoch)
+     - 10
+   * - fdw_retire_reach
+     - a swap after a retirement at which a packet of the old copy had
+       reads to make (epoch)
+     - 11
+   * - fdw_latency_reach
+     - a header taken at an idle engine leaves after exactly 11 cycles
+       (progress)
+     - 14
+   * - fdw_span_reach
+     - a payload beat at the output of a packet that had reads to make at a
+       retirement (epoch)
+     - 19
+   * - fdw_drop_reach
+     - the last beat of an accepted packet that follows a dropped one
+       (stream)
+     - 23
+
+The table below lists the proofs as run by formal/run.sh with FORMAL_ONLY
+set to the engine's proofs and FORMAL_JOBS=2, on the shared 8-core machine
+while other jobs ran. Each has its own wall-clock limit in formal/run.sh and
+fails when it reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 14 12 10 12
+
+   * - Proof
+     - Properties
+     - Kind and depth
+     - Limit
+     - Run time
+     - Result
+   * - fdw_epoch
+     - epoch atomicity and the swap, section 9.3
+     - bounded, 21 cycles
+     - 600 s
+     - 53 s
+     - pass
+   * - fdw_stream
+     - conservation, order and framing, section 9.3
+     - bounded, 24 cycles
+     - 600 s
+     - 42 s
+     - pass
+   * - fdw_progress
+     - latency, retirement, swap and copy-back bounds, section 9.3
+     - bounded, 24 cycles
+     - 300 s
+     - 24 s
+     - pass
+   * - fdw_drop_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 10 s
+     - pass, cycle 23
+   * - fdw_span_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 8 s
+     - pass, cycle 19
+   * - fdw_latency_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 8 s
+     - pass, cycle 14
+   * - fdw_retire_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 7 s
+     - pass, cycle 11
+   * - fdw_stall_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 7 s
+     - pass, cycle 10
+   * - fdw_done_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 7 s
+     - pass, cycle 7
+
+The run took 85 s of wall time and 101 s of processor time for all nine
+proofs. An earlier run of the same tasks under a heavier load of the machine
+took 117 s of wall time, with fdw_epoch at 77 s.
+
+The header bound is tight: with a bound of 10 cycles the progress task
+fails. The epoch and stream tasks were also run once each with a wrong
+expectation in the harness (a read from the active copy refused while a
+commit is pending, and beat numbers off by one), and both failed.
+
+9.5 Not proved
+--------------
+
+* Any property beyond the depth of its task (21 cycles for the epoch
+  properties, 24 for the others). Within the depth a run holds at most four
+  headers, one or two commits and the first packets after a swap. No
+  unbounded proof was attempted.
+* The arithmetic of the weight path and the lanes, which the unit and
+  top-level tests check against the reference model, and the real latency
+  of the weight path.
+* Table contents, APB table writes, the copy-back data and the dirty
+  vectors with entries set. The model and map reads are checked by copy and
+  address only.
+* The control unit, register rules, counters and the interrupt. Drops are
+  checked at the ingress's event outputs.
+* The header check itself, partial tkeep, runs of more than four packets,
+  and sequences beyond 255, so the 2^32 wrap and the back limit K are not
+  reached.
+* The header bound for a header queued behind another packet, because it
+  depends on the latency of the weight path that the proof shortens.
+* Full payload sizes. PAYLOAD_SHIFT 2 gives two payload beats at size code
+  0.

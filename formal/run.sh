@@ -14,30 +14,54 @@ here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$1" || exit 2
 build=$(cd "$1" && pwd)
 jobs=${FORMAL_JOBS:-3}
+# A pattern of proof names runs only those, for a run by hand
+only=${FORMAL_ONLY:-}
 
 # -----------------------------------------------------------------------------
-# Proofs: name, folder, sby file, task, engine, kind and depth
+# Proofs: name, folder, sby file, task, engine, kind and depth, wall-clock
+# limit in seconds
 # -----------------------------------------------------------------------------
 # The longest proofs go first so that the short ones fill in beside them.
 proofs=(
-  "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22"
-  "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2"
-  "core_slots        core        core.sby        slots              abc-bmc3         bmc-18"
-  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20"
-  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21"
-  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27"
-  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20"
-  "core_move_reach   core_epoch  core_epoch.sby  reach_move_header  abc-bmc3         reach-22"
-  "core_order        core        core.sby        order              abc-bmc3         bmc-27"
-  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27"
-  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15"
-  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27"
-  "core_reach        core        core.sby        reach              abc-bmc3         reach-20"
-  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20"
-  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10"
-  "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2"
-  "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20"
+  "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22         2500"
+  "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2  2500"
+  "core_slots        core        core.sby        slots              abc-bmc3         bmc-18         2500"
+  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20         2500"
+  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21         2500"
+  "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21         600"
+  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27         2500"
+  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20         2500"
+  "fdw_stream        fdw         fdw.sby         stream             abc-bmc3         bmc-24         600"
+  "core_move_reach   core_epoch  core_epoch.sby  reach_move_header  abc-bmc3         reach-22       2500"
+  "core_order        core        core.sby        order              abc-bmc3         bmc-27         2500"
+  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27       2500"
+  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15       2500"
+  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27       2500"
+  "core_reach        core        core.sby        reach              abc-bmc3         reach-20       2500"
+  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20       2500"
+  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10         2500"
+  "fdw_progress      fdw         fdw.sby         progress           abc-bmc3         bmc-24         300"
+  "fdw_drop_reach    fdw         fdw.sby         reach_drop         abc-bmc3         reach-24       300"
+  "fdw_span_reach    fdw         fdw.sby         reach_span         abc-bmc3         reach-21       300"
+  "fdw_latency_reach fdw         fdw.sby         reach_latency      abc-bmc3         reach-24       300"
+  "fdw_retire_reach  fdw         fdw.sby         reach_retire       abc-bmc3         reach-21       300"
+  "fdw_stall_reach   fdw         fdw.sby         reach_stall        abc-bmc3         reach-21       300"
+  "fdw_done_reach    fdw         fdw.sby         reach_done         abc-bmc3         reach-24       300"
+  "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2  2500"
+  "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20       2500"
 )
+
+if [[ -n $only ]]; then
+  selected=()
+  for entry in "${proofs[@]}"; do
+    [[ ${entry%% *} =~ $only ]] && selected+=("$entry")
+  done
+  if [[ ${#selected[@]} -eq 0 ]]; then
+    echo "ERROR no proof matches $only"
+    exit 1
+  fi
+  proofs=("${selected[@]}")
+fi
 
 # Proofs expected to fail, one per line: name and reason
 known_file="$here/known_failures.txt"
@@ -60,14 +84,17 @@ done
 # One proof
 # -----------------------------------------------------------------------------
 run_one() {
-  local name=$1 folder=$2 file=$3 task=$4 engine=$5 depth=$6
+  local name=$1 folder=$2 file=$3 task=$4 engine=$5 depth=$6 limit=$7
   local work="$build/$name"
-  local start end verdict status
+  local start end verdict status note=""
 
   rm -rf "$work"
   start=$(date +%s)
-  (cd "$here/$folder" && timeout --kill-after=30 2500 sby -f -d "$work" "$file" "$task") \
+  (cd "$here/$folder" && timeout --kill-after=30 "$limit" sby -f -d "$work" "$file" "$task") \
     > "$build/$name.log" 2>&1
+  case $? in
+    124 | 137) note=" (wall-clock limit of $limit s reached)" ;;
+  esac
   end=$(date +%s)
 
   # Only a PASS in the status file counts. An undriven wire in the model
@@ -92,8 +119,8 @@ run_one() {
     verdict=ERROR
   fi
 
-  printf '%-5s %-16s %-16s %-14s %4d s\n' "$verdict" "$name" "$engine" "$depth" \
-    "$((end - start))" > "$build/$name.result"
+  printf '%-5s %-17s %-16s %-14s %4d s%s\n' "$verdict" "$name" "$engine" "$depth" \
+    "$((end - start))" "$note" > "$build/$name.result"
 }
 
 # -----------------------------------------------------------------------------
