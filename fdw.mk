@@ -28,7 +28,8 @@ FDW_SLANG     ?= slang -q
 # -----------------------------------------------------------------------------
 FDW_TESTS        := $(shell sed -e 's/#.*//' dv/tests/fdw_tests.txt 2>/dev/null | xargs)
 FDW_TEST_RESULTS := $(foreach t,$(FDW_TESTS),$(BUILD)/test/$(t).result) \
-                    $(BUILD)/test/fdw_accuracy.result $(BUILD)/test/unit_fdw_weight.result
+                    $(BUILD)/test/fdw_accuracy.result $(BUILD)/test/unit_fdw_weight.result \
+                    $(BUILD)/test/unit_fdw_tables.result
 FDW_KNOWN_FAIL   := dv/tests/known_failures.txt
 FDW_LINT_TARGETS := fdw-lint
 FDW_ELAB_TARGETS := fdw-elab
@@ -104,6 +105,19 @@ $(BUILD)/test/unit_fdw_weight.result:
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
 	   echo "FAIL fdw_weight build error (see $$d/sim.log)" > $@; \
 	 else echo "FAIL fdw_weight simulator exit (see $$d/sim.log)" > $@; fi
+	@cat $@
+
+# The tables testbench holds its own model, and its stimulus comes from fixed
+# seeds inside the testbench
+$(BUILD)/test/unit_fdw_tables.result:
+	@d=$(BUILD)/test/unit_fdw_tables; mkdir -p $$d; \
+	 if $(call sim_run,dv/unit/fdw_tables/tb.f,tb_fdw_tables,$(SEED),,$$d/sim.log); then \
+	   scripts/verdict.sh fdw_tables $$d/sim.log > $@; \
+	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
+	   echo "FAIL fdw_tables build error (see $$d/sim.log)" > $@; \
+	 elif grep -qE '^fdw_tables: [0-9]+ passed, [1-9]' $$d/sim.log; then \
+	   scripts/verdict.sh fdw_tables $$d/sim.log > $@; \
+	 else echo "FAIL fdw_tables simulator exit (see $$d/sim.log)" > $@; fi
 	@cat $@
 
 # -----------------------------------------------------------------------------
