@@ -320,6 +320,102 @@ fdw_random_1 to 3     five traffic phases of random pacing, gaps, tready mode, f
 fdw_accuracy          section 3
 ====================  =============================================================================
 
+4.1 Tables unit test
+--------------------
+
+The test unit_fdw_tables drives cpr_fdw_tables alone (dv/unit/fdw_tables).
+The testbench stands in for the ingress, the weight path and the control
+unit, and a cycle-level model in SystemVerilog (tb_fdw_tables_model_pkg)
+predicts every answer of the unit from the Campobasso-PR Weighting Engine
+Interface Specification, sections 7 and 9, with the interface timing of the
+Campobasso-PR Weighting Engine Microarchitecture, section 4. The model never
+reads the RTL, and the bound checker of the unit is compiled in, so a failed
+assertion fails the run.
+
+Input beats pass a five-stage delay line as in the ingress. A header makes
+its lookup request from stage 1, and every payload beat of an accepted
+packet reaches the weight path at stage 4, with one model read of the
+packet's copy for each antenna and the done of that copy on the last beat.
+Commands and table operations go out one at a time with a free cycle between
+them, as the control unit sends them. Input stalls hold a packet in flight
+for as long as a case needs.
+
+The specification bounds the end of the copy-back without fixing its edge,
+so the model takes that edge from the commit done and busy outputs, checks
+it against the bound, and follows the unit from there. The swap is checked
+on the edge that the state table of the microarchitecture gives, and the end
+of the clear on the 1,024th edge. The checks made in every cycle are listed
+below.
+
+=======================  ================================================================
+Item                     Check
+=======================  ================================================================
+lookup response          exactly three cycles after the request, result, and for an
+                         accepted header its copy, epoch, A0 and F0
+model entry              two cycles after the read, the entry of the copy named
+commit command           refused and late answers in the cycle of the command
+table operation          pslverr answer, read data of the copy named, no completion
+                         before the clear has finished, done within 4,096 cycles
+status                   H and its valid flag, B, E, armed, busy and cleared after
+                         every edge
+swap                     only while retiring, with no packet of epoch E in flight, and
+                         at the first edge at which none is
+copy-back                done pulse of one cycle within 16 + 2 Dm + (P + 1) Da cycles
+                         of the swap plus one cycle for each lookup meanwhile, busy
+                         cleared at the edge of the pulse or the edge after it
+clear                    cleared set at the 1,024th edge after the last reset edge
+both copies              every entry written before a commit read from both copies
+                         after it, with two other entries of each table in the
+                         directed cases
+=======================  ================================================================
+
+The directed cases are listed below. Each run checks that every meeting of
+the list was reached on its edge.
+
+==============================  ===============================================================
+Case                            Content
+==============================  ===============================================================
+clear                           lookups during the clear (unmapped, H moved), a read waiting
+                                for the end of the clear, cleared entries of both copies
+first_commit                    the whole model table and 16 map entries loaded and committed,
+                                packets before B on the cleared active copy
+arm_meets_lookup                a commit command on the edge of a lookup at N - 1, N and
+                                N + 1, and a re-base on the edge of a lookup at N
+rebase_meets_retirement         a re-base on the edge of the lookup that retires the commit
+idle_meets_lookup               a count already at IDLE retiring the commit at the edge after
+                                the arm, an accepted and a stale header on the edge at which
+                                the count reaches IDLE, a sequence error on that edge, a
+                                packet in flight holding the count, an unmapped header
+                                leaving the count one edge after its lookup
+stale_and_swap_wait             a stale header on the edge after a retirement, and a packet
+                                of epoch E stalled for 300 cycles across the retirement
+busy_edges                      table writes every other cycle through six commits, meeting
+                                the swap edge and the edge busy clears, and commands every
+                                other cycle through two copy-backs in both phases
+refusals                        J and K on both sides of their limits, A0 + A = 256 and 257,
+                                commands beyond J, while armed and while retiring, writes and
+                                shadow reads during a commit, model index above 255, a late
+                                commit, a re-base 5,000 slices back forgetting R
+back_limit                      R forgotten past K, then 300 steps of J = 2^23 - 1 through
+                                half the sequence space with no stale header
+random                          five phases of 100,000 or 60,000 cycles at each payload size,
+                                1 to 32 antennas, IDLE off or 40 to 300, with random lookups,
+                                input stalls, quiet spells, commands, re-bases, table
+                                operations and LAG, JUMP and IDLE changes
+reset_in_state                  reset while retiring with a packet in flight, while copying
+                                and while armed, each followed by the clear (every entry of
+                                both copies read after the first reset, 16 of each table
+                                after the others) and a commit that must not wait for the
+                                packets lost in the reset
+==============================  ===============================================================
+
+The random phases draw from one fixed seed, so every run repeats the same
+stimulus, and ``+seed=N`` gives another stream for runs outside the suite.
+The run takes about 3 s of wall time. The unit test does not check the edge
+at which R is forgotten, which the ports show only once the sequence has
+wrapped, nor the order of the RAM port requesters, which it sees only
+through the copy-back bound and the read data.
+
 5 Target Measurements
 =====================
 
