@@ -383,10 +383,10 @@ arm_meets_lookup                a commit command on the edge of a lookup at N - 
                                 N + 1, and a re-base on the edge of a lookup at N
 rebase_meets_retirement         a re-base on the edge of the lookup that retires the commit
 idle_meets_lookup               a count already at IDLE retiring the commit at the edge after
-                                the arm, an accepted and a stale header on the edge at which
-                                the count reaches IDLE, a sequence error on that edge, a
-                                packet in flight holding the count, an unmapped header
-                                leaving the count one edge after its lookup
+                                the arm, also at IDLE 1 and 2, an accepted and a stale header
+                                on the edge at which the count reaches IDLE, a sequence error
+                                on that edge, a packet in flight holding the count, an
+                                unmapped header leaving the count one edge after its lookup
 stale_and_swap_wait             a stale header on the edge after a retirement, and a packet
                                 of epoch E stalled for 300 cycles across the retirement
 busy_edges                      table writes every other cycle through six commits, meeting
@@ -399,9 +399,10 @@ refusals                        J and K on both sides of their limits, A0 + A = 
 back_limit                      R forgotten past K, then 300 steps of J = 2^23 - 1 through
                                 half the sequence space with no stale header
 random                          five phases of 100,000 or 60,000 cycles at each payload size,
-                                1 to 32 antennas, IDLE off or 40 to 300, with random lookups,
+                                1 to 32 antennas, IDLE off or 20 to 300, with random lookups,
                                 input stalls, quiet spells, commands, re-bases, table
-                                operations and LAG, JUMP and IDLE changes
+                                operations (active reads during copy-backs among them) and
+                                LAG, JUMP and IDLE changes
 reset_in_state                  reset while retiring with a packet in flight, while copying
                                 and while armed, each followed by the clear (every entry of
                                 both copies read after the first reset, 16 of each table

@@ -344,6 +344,9 @@ module tb_fdw_tables;
     seen_cleared = table_bus.cleared;
     seen_done    = table_bus.commit_done;
 
+    if (in.access && in.access_op == TABLE_OP_READ_ACTIVE && model.state == COMMIT_COPYING) begin
+      hit("active read completing during the copy-back");
+    end
     model.step(in, out);
     while (model.errors.size() != 0) check(0, model.errors.pop_front());
     last_command = in.command;

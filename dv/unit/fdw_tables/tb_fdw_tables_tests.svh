@@ -218,6 +218,17 @@ task automatic test_idle_meets_lookup();
   wait_until_idle();
   verify_copies(1);
 
+  // The shortest idle times retire at the first edge after the arm
+  for (int idle = 1; idle <= 2; idle++) begin
+    set_registers(16, 1024, idle);
+    count_before = model.retire_idle;
+    command(next_seq(1), 0);
+    tick();
+    check(model.retire_idle == count_before + 1, $sformatf("IDLE %0d did not retire at once", idle));
+    wait_until_idle();
+  end
+  set_registers(16, 1024, IDLE);
+
   // A lookup on the edge restarts the count, so it does not retire
   void'(queue_packet(next_seq(1), 5, 0));
   drain();
@@ -653,6 +664,8 @@ task automatic run_tests();
   check(model.idle_met_seq_error != 0, "sequence error never met an idle retirement");
   check(model.boundary_forgotten != 0, "back limit never forgot a boundary");
   check(hit_count("write on the swap edge") != 0, "no table write on the swap edge");
+  check(hit_count("active read completing during the copy-back") != 0,
+        "no active read during a copy-back");
   check(hit_count("write on the edge busy clears") != 0, "no table write on the edge busy clears");
   check(hit_count("command on the edge busy clears") != 0, "no command on the edge busy clears");
   check(hit_count("stale lookup on the edge after retirement") != 0,
