@@ -10,6 +10,7 @@ module tb_fdw_tables;
   localparam int DELAY_STAGES = 5;
   localparam int ACCESS_WATCHDOG = 4_096;
   localparam int DRAIN_WATCHDOG = 20_000;
+  localparam longint RUN_WATCHDOG = 2_000_000;
   localparam int REPORT_LIMIT = 30;
   localparam int POOL_ENTRIES = 16;
 
@@ -30,6 +31,16 @@ module tb_fdw_tables;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The whole run is bounded, so a case that stops making progress fails
+  always @(posedge clk) begin
+    if (cycle == RUN_WATCHDOG) begin
+      check(0, $sformatf("watchdog: run not finished after %0d cycles", RUN_WATCHDOG));
+      $display("fdw_tables: %0d passed, %0d failed", passed, failed);
+      $error("tables unit test failed");
+      $finish;
+    end
+  end
 
   function automatic void check(bit condition, string text);
     if (condition) begin
@@ -632,7 +643,16 @@ module tb_fdw_tables;
   endfunction
 
   task automatic drain();
-    while (input_queue.size() != 0 || line_busy() || expect_lookup.size() != 0) tick();
+    int waited = 0;
+    while (input_queue.size() != 0 || line_busy() || expect_lookup.size() != 0) begin
+      tick();
+      waited++;
+      if (waited > DRAIN_WATCHDOG) begin
+        check(0, $sformatf("watchdog: input not drained after %0d cycles", DRAIN_WATCHDOG));
+        input_stall = 0;
+        return;
+      end
+    end
     run(4);
   endtask
 
@@ -775,6 +795,7 @@ module tb_fdw_tables;
                access_cycles_min[op] + 1, access_cycles_max[op] + 1);
     end
     foreach (hits[name]) $display("fdw_tables: meeting %s seen %0d times", name, hits[name]);
+    $display("fdw_tables: %0d cycles", cycle);
     check(passed != 0, "no check ran");
     $display("fdw_tables: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tables unit test failed");
