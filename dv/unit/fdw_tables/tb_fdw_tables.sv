@@ -229,6 +229,7 @@ module tb_fdw_tables;
     logic      late;
     expect_t   item;
     int        lookup_packet;
+    string     outcome;
 
     in            = '0;
     lookup_packet = -1;
@@ -365,11 +366,10 @@ module tb_fdw_tables;
 
     // Meetings on one edge
     if (in.lookup && in.command) begin
-      hit($sformatf(
-          "command %s and lookup %s",
-          out.command_refused ? "refused" : out.command_late ? "late" : "armed",
-          out.result.name()
-          ));
+      if (out.command_refused) outcome = "refused";
+      else if (out.command_late) outcome = "late";
+      else outcome = "armed";
+      hit({"command ", outcome, " and lookup ", out.result.name()});
     end
     if (in.command && in.busy_fall_seen) hit("command on the edge busy clears");
     if (in.command && in.swap_seen) hit("command on the swap edge");
@@ -382,9 +382,8 @@ module tb_fdw_tables;
     end
     if (in.lookup && in.swap_seen) hit("lookup on the swap edge");
     if (in.done && in.swap_seen) begin
-      hit(
-          in.done_copy == model.active ? "model done of the new epoch on the swap edge" :
-          "model done of the old epoch on the swap edge");
+      if (in.done_copy == model.active) hit("model done of the new epoch on the swap edge");
+      else hit("model done of the old epoch on the swap edge");
     end
     if (out.lookup && out.result == LOOKUP_STALE && model.edge_number == model.retire_edge + 1) begin
       hit("stale lookup on the edge after retirement");
