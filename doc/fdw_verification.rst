@@ -404,16 +404,17 @@ random                          five phases of 100,000 or 60,000 cycles at each 
                                 operations (active reads during copy-backs among them) and
                                 LAG, JUMP and IDLE changes
 reset_in_state                  reset while retiring with a packet in flight, while copying
-                                and while armed, each followed by the clear (every entry of
-                                both copies read after the first reset, 16 of each table
-                                after the others) and a commit that must not wait for the
-                                packets lost in the reset
+                                and while armed, each with a table read cut by the reset and
+                                one from the first cycle after it, then the clear (every
+                                entry of both copies read after the first reset, 16 of each
+                                table after the others) and a commit that must not wait for
+                                the packets lost in the reset
 ==============================  ===============================================================
 
 The random phases draw from one fixed seed, so every run repeats the same
 stimulus, and ``+seed=N`` gives another stream for runs outside the suite.
 
-``make one TEST=unit_fdw_tables`` passes 1,640,286 checks in 457,383 cycles
+``make one TEST=unit_fdw_tables`` passes 1,640,331 checks in 457,395 cycles
 and about 6 s of wall time. It arms 2,579 commits, 203 of them late and
 1,021 of them re-bases that replace an armed commit, refuses 5,774 commands
 and completes 1,555 copy-backs, the longest in 267 cycles. Every swap fell on

@@ -224,7 +224,8 @@ task automatic test_idle_meets_lookup();
     count_before = model.retire_idle;
     command(next_seq(1), 0);
     tick();
-    check(model.retire_idle == count_before + 1, $sformatf("IDLE %0d did not retire at once", idle));
+    check(model.retire_idle == count_before + 1, $sformatf("IDLE %0d did not retire at once", idle
+          ));
     wait_until_idle();
   end
   set_registers(16, 1024, IDLE);
@@ -611,12 +612,19 @@ task automatic test_reset_mid_commit(commit_state_e state, bit read_all);
     if (state == COMMIT_COPYING) queue_payload(held, 2, payload_beats() - 2);
   end
   wait_state(state, 200);
+
+  // A table read cut by the reset, and another from the first cycle after it
+  if (apb_free()) start_access(TABLE_OP_READ_ACTIVE, 1, 3, '0, '0);
+  tick();
   reset_unit(3);
   verify_map.delete();
   verify_model.delete();
+  start_access(TABLE_OP_READ_ACTIVE, 0, 1, '0, '0);
 
   // Clear, then every entry of both copies reads zero
   void'(queue_packet(boundary + 2, 6, 0));
+  while (access_active) tick();
+  check(model.cleared, "table read after reset completed before the clear");
   wait_cleared();
   drain();
   if (read_all) begin
