@@ -534,7 +534,7 @@ module tb_fdw_tables;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Stimulus helpers
+  // Stimulus tasks
   // ---------------------------------------------------------------------------
   task automatic set_registers(int lag, longint jump, int idle);
     cfg.lag          = LAG_BITS'(lag);
