@@ -84,10 +84,11 @@ $(BUILD)/test/fdw_%.result:
 	@d=$(BUILD)/test/fdw_$*; mkdir -p $$d; rm -f $$d/test.stim; \
 	 if [[ -f dv/tests/cases/fdw_$*.stim ]]; then cp dv/tests/cases/fdw_$*.stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_fdw_stim.py fdw_$* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
-	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL fdw_$* no stimulus (see $$d/stim.log)" > $@; \
-	 elif ! $(call sim_run_random,$(FDW_TB_F),tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(FDW_TOP)); then \
-	   if grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL fdw_$* build error (see $$d/sim.log)" > $@; \
-	   else echo "FAIL fdw_$* simulator exit (see $$d/sim.log)" > $@; fi; \
+	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL fdw_$* no stimulus (see $$d/stim.log)" > $@; exit 0; fi; \
+	 status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(FDW_TB_F),tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(FDW_TOP)) || status=$$?; \
+	 if (( status == $(WALL_EXIT) )); then echo "FAIL fdw_$* wall-clock limit of $(TEST_WALL) s reached" > $@; \
+	 elif (( status != 0 )) && grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL fdw_$* build error (see $$d/sim.log)" > $@; \
+	 elif (( status != 0 )); then echo "FAIL fdw_$* simulator exit (see $$d/sim.log)" > $@; \
 	 else $(PYTHON) dv/model/cpr_fdw_compare.py fdw_$* --stim $$d/test.stim --log $$d/observed.log \
 	   > $$d/compare.log 2>&1; scripts/verdict.sh fdw_$* $$d/compare.log > $@; fi
 	@cat $@
@@ -106,8 +107,9 @@ $(BUILD)/test/unit_fdw_weight.result:
 	@d=$(BUILD)/test/unit_fdw_weight; mkdir -p $$d; \
 	 if ! $(PYTHON) dv/model/cpr_fdw_vectors.py --out $$d/vectors.txt > $$d/vectors.log 2>&1; then \
 	   echo "FAIL fdw_weight no vectors (see $$d/vectors.log)" > $@; \
-	 elif $(call sim_run,dv/unit/fdw_weight/tb.f,tb_fdw_weight,$(SEED),+vectors=$$d/vectors.txt,$$d/sim.log); then \
+	 elif timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_weight/tb.f,tb_fdw_weight,$(SEED),+vectors=$$d/vectors.txt,$$d/sim.log); then \
 	   scripts/verdict.sh fdw_weight $$d/sim.log > $@; \
+	 elif (( $$? == $(WALL_EXIT) )); then echo "FAIL fdw_weight wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
 	   echo "FAIL fdw_weight build error (see $$d/sim.log)" > $@; \
 	 else echo "FAIL fdw_weight simulator exit (see $$d/sim.log)" > $@; fi
@@ -117,8 +119,9 @@ $(BUILD)/test/unit_fdw_weight.result:
 # seeds inside the testbench
 $(BUILD)/test/unit_fdw_tables.result:
 	@d=$(BUILD)/test/unit_fdw_tables; mkdir -p $$d; \
-	 if $(call sim_run,dv/unit/fdw_tables/tb.f,tb_fdw_tables,$(SEED),,$$d/sim.log); then \
+	 if timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_tables/tb.f,tb_fdw_tables,$(SEED),,$$d/sim.log); then \
 	   scripts/verdict.sh fdw_tables $$d/sim.log > $@; \
+	 elif (( $$? == $(WALL_EXIT) )); then echo "FAIL fdw_tables wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
 	   echo "FAIL fdw_tables build error (see $$d/sim.log)" > $@; \
 	 elif grep -qE '^fdw_tables: [0-9]+ passed, [1-9]' $$d/sim.log; then \
