@@ -55,6 +55,19 @@ B       boundary of the armed or last commit
 E       active table epoch, 16 bits
 ======  ===================================================================
 
+Every position s of a stream is in one of the following states while it is
+in the window of the stream (section 8). The words are used in these senses
+only.
+
+- Held: a packet for s was committed with a slot and is kept in the buffer.
+- Refused: a packet for s arrived, was refused a slot (section 5) and was
+  committed without one while its position was free and not decided
+  (section 8.4). A refused position holds nothing and leaves as a fill.
+- Free: neither held nor refused.
+- Hole: a due position (section 7.2) whose packet has not arrived, that is a
+  due position that is free. A refused position is not a hole, and the hole
+  timeout T applies to holes only.
+
 2 Invariants
 ============
 
@@ -74,7 +87,9 @@ under every register setting. Tests and assertions check them directly.
 5. One stalled output cannot stop the others. A stalled output can occupy
    only its own share of the buffer (output cap), and an input holds a packet
    no longer than the admission bound. A packet still without a slot then is
-   dropped, counted as no slot, and its position is later filled.
+   dropped and counted as no slot. Its position is marked refused when it is
+   in the window and free, and then leaves as a fill in its turn without
+   waiting for the hole timeout (section 8.4).
 6. Between resets, every input packet is either sent exactly once or counted exactly once
    under one drop cause (section 13).
 
@@ -308,8 +323,9 @@ A routed packet asks for a slot after its lookup. The admission bound
 taken. A packet with no slot granted within the bound is dropped, counted as
 no slot and sets the no slot cause. Its beats are discarded, and if it ends
 correctly it is still committed to its stream, without a slot, so that the
-stream classifies it (section 8.1). Its sequence is later filled like any
-other hole. A bound shorter than the lookup latency leaves no time for a
+stream classifies it (section 8.1). When its row would be held, its position
+is marked refused and leaves as a fill in its turn, without waiting for the
+hole timeout (section 8.4). A bound shorter than the lookup latency leaves no time for a
 grant, so every routed packet is then dropped. A packet that has a slot and
 ends correctly is committed to its stream (section 8).
 
@@ -384,8 +400,10 @@ G is unset nothing expires.
 -----------------------------
 
 A position s of an attached stream is due when G >= s + L. A due position
-whose packet is not held is a hole. An unheld position s is expired when
-s + L <= G_exp. A hole that became due in cycle t_due is therefore expired no
+that is free, neither held nor refused (section 1.2), is a hole. A free
+position s is expired when s + L <= G_exp. A refused position is never a hole
+and does not wait to expire: it is releasable from the cycle it is marked
+(section 8.3). A hole that became due in cycle t_due is therefore expired no
 earlier than T x TICK cycles after t_due and no later than T x TICK + 128
 cycles after it. The margin covers tick rounding (one tick of at most 64
 cycles at the reset prescaler) and the pipeline.
@@ -393,8 +411,8 @@ cycles at the reset prescaler) and the pipeline.
 7.3 Fill decision and force point
 ---------------------------------
 
-The fill of position s of stream k is decided when s is unheld and one of the
-following is true:
+The fill of position s of stream k is decided when s is free (neither held
+nor refused) and one of the following is true:
 
 - s is expired (section 7.2),
 - s is before the force point F of the stream, or
@@ -404,13 +422,19 @@ The decision is made inside the block, independent of the outputs. From the
 cycle of the decision a packet for s is late. A packet committed before it is
 held. The fill leaves on the output named by the route of s, in its turn.
 
+A refused position (section 8.4) needs no decision. Its packet has arrived
+and was dropped for want of a slot, so its fill is fixed when the position is
+marked, and it leaves as a fill as soon as it is the head of its stream. A
+later packet for a refused position is a duplicate, not late (section 8.1).
+
 An overrun at sequence s (section 8.1) moves F to the maximum of F and s + 1.
 A packet dropped for want of a slot overruns by the same rule and moves F in
 the same way. Every position below F then leaves at once, held ones as real
-packets and unheld ones as fills. The overrunning packet is dropped, so its
-own position is filled as well. This is the one case in which a hole is
-filled before its timeout. It is reached only when a hole waits longer than W
-slices of its stream, or behind a stalled output. When the output recovers,
+packets and the others (holes and refused positions) as fills. The
+overrunning packet is dropped, so its own position is filled as well. Apart
+from a flush (section 9), this is the one case in which a hole is filled
+before its timeout. It is reached only when a hole waits longer than W slices
+of its stream, or behind a stalled output. When the output recovers,
 everything below F leaves at once and the stream returns to its window
 (section 7.4).
 
@@ -473,13 +497,14 @@ until 250,250 cycles after it was ready, and the other outputs, which lost
 slots to it, dropped and filled packets. The bound holds only for a lighter
 load or fewer streams per output.
 
-At the reset caps S x H = 224 exceeds OUTPUT_CAP = 96, so some packets are
-refused a slot inside the window. Such a position stays a hole, and the head
-of its stream waits there until the hole expires, about L + T x TICK / P_s
-slices after its position, or until F passes it. While the streams' waits
-keep the output at its cap, every refusal makes a new hole, and the output
-does not recover while the load lasts. No bound is derived for the reset
-caps. The table below lists the last drop at the stalled output after a stall
+The table below was measured under the previous rule, in which a position
+refused a slot stayed a hole: the head of its stream waited there until the
+hole expired, about L + T x TICK / P_s slices after its position, or until F
+passed it, and while the streams' waits kept the output at its cap, every
+refusal made a new hole. Under the rule of section 8.4 a refused position
+leaves at once as a fill, and the bound for that rule is stated in this
+section. The
+table below lists the last drop at the stalled output after a stall
 of 50,000 cycles under target 1's load at the reset caps, counted from the
 cycle it was ready again. The rows at L = 8 are the tests review_r5_stall and
 review_r5_stall_gaps of make test. The others are runs of the same scenario
@@ -503,7 +528,10 @@ L      T          Last drop at the stalled output
 A fill packet has the output header of section 4.3 with the fill flag set,
 user flags zero and the source, group and destination of the route of its
 sequence. Its payload is P beats of zero. It uses no buffer slot. A fill sent
-on an enabled output counts in the fills counter.
+on an enabled output counts in the fills counter. This holds for every fill,
+whether it replaces a hole or a refused position, so a packet refused a slot
+counts once as no slot when it is dropped, and the fill that replaces it
+counts once as a fill when it is sent.
 
 8 Stream window
 ===============
@@ -519,10 +547,14 @@ d = s - NE. The outcomes are listed below, first match wins.
 Condition                                            Result              Counter
 ===================================================  ==================  ==========
 d < 0, or the fill of s is decided                   late, dropped       late
-0 <= d < W and s held                                duplicate, dropped  duplicate
+0 <= d < W and s held or refused                     duplicate, dropped  duplicate
 0 <= d < W, s free and not decided                   held                none
 d >= W                                               overrun, dropped    overrun
 ===================================================  ==================  ==========
+
+The fill of a held or refused position is never decided (section 7.3), so a
+packet for such a position inside the window is a duplicate even when the
+position is below F, below a flush point or past its timeout.
 
 A packet is also late when its lookup used another table epoch than the one
 that routes its sequence at its commit. Only a re-base can bring such a
@@ -536,17 +568,22 @@ packet and return with its release.
 A packet dropped for want of a slot (section 5) is committed without a slot
 and classified by the same table. It has been counted once, as no slot, so it
 counts in none of the late, duplicate and overrun counters and sets no cause,
-whatever its row. Its overrun moves F as any overrun does. In the other rows
-it has no effect, because nothing is held for it, so a free position stays a
-hole that is filled at its timeout or when F passes it.
+whatever its row. Its effect on the stream depends on its row:
+
+- late or duplicate: none;
+- held (0 <= d < W, s free and not decided): s is marked refused
+  (section 8.4). Nothing is held and no slot is recorded;
+- overrun: F moves to the maximum of F and s + 1, as for any overrun.
 
 8.2 Early check
 ---------------
 
 The same rules, without overrun, are applied at lookup time so that late and
 duplicate packets do not take a slot. A routed header whose position is late
-(d < 0 or decided) or held is dropped at once and counted as late or
-duplicate. A packet that is late or a duplicate at lookup stays so, so the
+(d < 0 or decided) or held or refused is dropped at once and counted as late
+or duplicate. A refused position is seen as held here, so a packet offered
+again for it is counted as a duplicate at the early check, or at its commit
+when the mark is set after its early check, and is counted once. A packet that is late or a duplicate at lookup stays so, so the
 early check never disagrees with the final one. A packet that passes it may
 still be late, duplicate or overrun at its commit. Overrun is decided only at
 commit, because the window moves while the packet is received.
@@ -554,25 +591,78 @@ commit, because the window moves while the packet is received.
 8.3 Release
 -----------
 
-The head NE of a stream is releasable when NE is held or its fill is decided,
-and the stream is attached for NE. A stream is attached for NE in the active
-copy when no commit is armed or NE < B, and in the shadow copy when a commit
-is armed and NE >= B. A release advances NE by one and clears its held flag.
-Only the head is ever released, and every position leaves once, in order.
-Held packets below F are released normally.
+The head NE of a stream is releasable when NE is held, refused, or its fill
+is decided, and the stream is attached for NE. A stream is attached for NE in
+the active copy when no commit is armed or NE < B, and in the shadow copy when
+a commit is armed and NE >= B. A release advances NE by one and clears the
+held flag and the refused mark of NE. A held head leaves as its real packet,
+and every other head (refused or decided) as a fill packet (section 7.5) on
+the route of NE. A refused head is releasable as soon as it is marked, with
+no wait for the hole timeout. Only the head is ever released, and every
+position leaves once, in order. Held packets below F are released normally.
 
 Each output picks among the releasable heads routed to it in round-robin
 order.
+
+8.4 Refused positions
+---------------------
+
+A packet dropped for want of a slot did arrive, so its position is not a hole
+waiting for its packet. When such a packet is committed without a slot and
+its row of section 8.1 would be held (0 <= d < W, s free, fill not decided),
+the stream marks s refused. Each stream keeps one refused mark per window
+position beside its held flags, indexed like them by s mod W. A position is
+never both held and refused. The mark is kept until the position is released
+or the context is reset by an arm that attaches the stream. It has the
+following effects.
+
+- Release: a refused head is releasable (section 8.3). It leaves at once as a
+  fill packet: fill flag set, zero payload, no slot, on the route of s, in
+  its output's round-robin turn. The release clears the mark. The packet was
+  counted as no slot when dropped, and the fill counts in the fills counter
+  when sent on an enabled output (section 7.5).
+- Same sequence offered again: a packet for a refused position inside the
+  window is a duplicate, dropped and counted once as a duplicate, at the
+  early check (section 8.2) or at its commit. Without a slot it counts
+  nothing more (section 8.1). The mark stays. After the release of s a packet
+  for s is late (d < 0).
+- Force point: an overrun that moves F past a refused position does not
+  change it. It is below F and leaves at once as a fill, as every position
+  below F does. A refused position is never decided, so a packet for it stays
+  a duplicate, not late.
+- Flush: the flush point counts refused positions as it counts held ones
+  (section 9). A refused position below the flush point leaves as a fill.
+- Timeout: a refused position does not wait for T. Target 3's timeout
+  governs holes only.
+- Commit that moves the stream (attached in both copies): the mark is kept.
+  The fill leaves on the route of s, that is the shadow route when a commit is
+  armed and s >= B and the active route otherwise, with the epoch of that
+  route, like any release.
+- Commit that detaches the stream (attached only in the active copy): a mark
+  at or past B cannot be set. Every header looked up before the arm has
+  s < B (section 10.3), and from the arm a lookup of s >= B reads the shadow
+  copy, where the stream has no entry, so no packet at or past B is committed
+  to it. Marks below B leave as fills before the commit retires, since
+  retirement waits for NE >= B. When the stream is attached again, the arm
+  that attaches it clears every mark together with the rest of its context
+  (NE = B, nothing held, nothing refused, F = B).
+- Re-base and late commit: as for any arm. A stream that stays attached
+  keeps its marks, and one attached by the arm starts with none.
+- Wrap: marks are indexed by s mod W, and every comparison that places s
+  against NE, F, P, B or G_exp is made in serial arithmetic (section 6.1),
+  like the held flags, so a mark works unchanged across the wrap of s at
+  2^32.
 
 9 Flush
 =======
 
 Software flushes one stream k by writing COMMAND with the flush bit and k. The
-flush point P becomes one past the highest held position of k, or NE when
-nothing is held. When a commit is armed and k is attached in the active copy
-but not in the shadow copy (detaching), P is at least B. Every position below
-P is decided, so holes leave as fills without waiting for T, and the flush is
-done when NE reaches P. STATUS.flush is set while the flush runs. A completed
+flush point P becomes one past the highest position of k that is held or
+refused, or NE when none is. When a commit is armed and k is attached in the
+active copy but not in the shadow copy (detaching), P is at least B. Every
+free position below P is decided, so holes leave as fills without waiting for
+T, refused positions below P leave as fills as they always do, and the flush
+is done when NE reaches P. STATUS.flush is set while the flush runs. A completed
 flush counts in the flushes counter. The other streams run on unchanged.
 
 A flush is refused when a flush is running, when k >= NUM_STREAMS, or when k
@@ -582,7 +672,9 @@ sets the refused cause and sets STATUS.flush_error, which stays set until the
 next accepted flush.
 
 An arrival that meets a flush is classified against the window as it stands
-after the flush step, so a packet below P that is not held is late.
+after the flush step, so a packet below P that is free is late, and one for a
+held or refused position is a duplicate. A packet without a slot committed
+below P after the flush step is late and sets no mark.
 
 10 Table and commits
 ====================
@@ -665,7 +757,8 @@ every packet, real or fill, follow the same rule. A stream attached in both
 copies continues, and its head takes the shadow route (port, destination,
 source and group) when NE reaches B. A stream attached only in the active copy
 runs up to B - 1 and then stays idle, because positions from B on never become
-due for it. A stream attached only in the shadow copy starts at B.
+due for it. A stream attached only in the shadow copy starts at B. Refused
+marks follow the same rule as held flags (section 8.4).
 
 10.5 Retirement and copy-back
 -----------------------------
@@ -936,7 +1029,11 @@ holds either way, and the reference model accepts every allowed outcome.
    * - Two packets with the same sequence for one stream, in the same or
        nearby cycles
      - Exactly one is held. The other is a duplicate, or late if the first has
-       already been released. Which one is held is free.
+       already been released. Which one is held is free. When one of them has
+       no slot, the one committed first decides: the packet with a slot first
+       is held and the other has no further effect, and the packet without a
+       slot first marks the position refused, and the other is a duplicate and
+       the position leaves as a fill.
    * - Flush and an arrival for the same stream
      - The arrival is classified against the window after the flush step. A
        packet committed before the flush step is held and counts towards P.
@@ -986,8 +1083,20 @@ holds either way, and the reference model accepts every allowed outcome.
    * - Commit without a slot and a release, flush step or arm on its stream
      - Ordered like any commit. Taken before the release of the head, a
        packet at NE + W overruns and moves F. Taken after it, its position is
-       in the window and stays a hole. An overrun is classified the same on
-       either side of a flush step or an arm.
+       in the window and is marked refused. A packet without a slot at a
+       decided head is late on either side of its release. An
+       overrun is classified the same on either side of a flush step or an
+       arm. A mark set before a flush step counts towards P, and a commit
+       below P taken after the flush step is late and sets no mark. A mark
+       set before an arm that attaches the stream is cleared by the arm, and
+       a commit taken after that arm is classified against the new context.
+   * - Refused mark and the release of its position, or a later packet for it
+     - A refused head becomes releasable only after the commit step that
+       marks it, so its release sees the mark, sends a fill and clears the
+       mark. A packet for s taken after the mark is a duplicate, or late
+       after the release. An early check made before the mark is set lets the
+       packet through, and it is then a duplicate at its commit. It is
+       counted once either way.
    * - Headers of two inputs looked up in one cycle
      - Looked up one after the other in arbiter order. G, sequence errors and
        resync follow that order, and either order is allowed.
@@ -1027,7 +1136,8 @@ defined as follows.
        header handshake on the output, outputs ready, at each payload size.
    * - 3
      - A hole is filled no earlier than its timeout (1 us to 1 ms) and within
-       128 cycles after it.
+       128 cycles after it. The target governs holes only: a refused position
+       (section 8.4) leaves as a fill without waiting for the timeout.
      - From t_due, the cycle in which the lookup that moved G to s + L
        completes, to the fill decision. The decision lies between T x TICK and
        T x TICK + 128 cycles after t_due. Observed at the ports, a packet
