@@ -213,7 +213,7 @@ gls:
 # -----------------------------------------------------------------------------
 model:
 	@mkdir -p $(BUILD)/model
-	dv/protocol/run_models.sh $(BUILD)/model
+	MODELS="$(MODELS)" dv/protocol/run_models.sh $(BUILD)/model
 
 # Verible layout of the RTL
 format:

@@ -12,13 +12,32 @@ fi
 model_dir=$(cd "$(dirname "$0")" && pwd)
 build_dir=$1
 time_limit=${MODEL_TIME_LIMIT:-300}
+threads=${MODEL_THREADS:-2}
 mkdir -p "$build_dir"
 
-command -v rumur >/dev/null || { echo "rumur not found" >&2; exit 1; }
-command -v gcc >/dev/null || { echo "gcc not found" >&2; exit 1; }
+# Murphi checker, from the Debian package
+if ! command -v rumur >/dev/null; then
+  echo "rumur not found, installing the Debian package rumur"
+  if ! apt-get update >"$build_dir/apt.log" 2>&1 ||
+     ! apt-get install -y rumur >>"$build_dir/apt.log" 2>&1 ||
+     ! command -v rumur >/dev/null; then
+    echo "FAIL: rumur cannot be installed (see $build_dir/apt.log)" >&2
+    exit 1
+  fi
+fi
+rumur --version
+command -v gcc >/dev/null || { echo "FAIL: gcc not found" >&2; exit 1; }
 
+# All models, or those named in MODELS
 shopt -s nullglob
-models=("$model_dir"/*.m)
+if [ -n "${MODELS:-}" ]; then
+  models=()
+  for name in $MODELS; do
+    models+=("$model_dir/$name.m")
+  done
+else
+  models=("$model_dir"/*.m)
+fi
 if [ ${#models[@]} -eq 0 ]; then
   echo "no models in $model_dir" >&2
   exit 1
@@ -30,7 +49,12 @@ for model in "${models[@]}"; do
   name=$(basename "$model" .m)
   log=$build_dir/$name.log
 
-  if ! rumur --deadlock-detection off --output "$build_dir/$name.c" "$model" \
+  if [ ! -f "$model" ]; then
+    echo "$name: FAIL (no model $model)"
+    failed=1
+    continue
+  fi
+  if ! rumur --deadlock-detection off --pack-state off --threads "$threads" --output "$build_dir/$name.c" "$model" \
        >"$build_dir/$name.gen.log" 2>&1; then
     echo "$name: FAIL (model does not translate)"
     failed=1
