@@ -1174,21 +1174,25 @@ The specification has the following limitations.
 =========================
 
 The stream protocol and the stream update pipeline were model-checked in
-Murphi before the stream RTL was written. Both models are kept in dv/protocol
-and are run by make model. Each checks consecutive output per stream, that
-no packet leaves twice, that every packet sent is either sent on or dropped
-with a counted cause, that every packet leaves by the route and epoch of its
-own sequence, and that a release request always finds a releasable head. A
-liveness property states that from every reachable state a state can be
-reached in which everything due has left. This also rules out deadlock.
+Murphi before the stream RTL was written, and again after the commit of a
+packet refused a slot and the refused mark of section 8.4 were specified.
+Both models are kept in dv/protocol and are run by make model, outside make
+ci. Each checks consecutive output per stream, that no packet leaves twice,
+that every packet sent is either sent on or dropped with a counted cause,
+that every packet leaves by the route and epoch of its own sequence, and that
+a release request always finds a releasable head. Both also check that no
+position is ever both held and refused and that no refused mark is left once
+everything due has left. A liveness property states that from every reachable
+state a state can be reached in which everything due has left. This also
+rules out deadlock.
 
 20.1 Sizes and results
 ----------------------
 
 The two models were checked at the sizes below. The state counts and run
-times were measured with dv/protocol/run_models.sh, the runner behind make
-model, on an eight-thread machine. Limited to two cores, the protocol model
-took 183 s.
+times were measured with make model, which runs each verifier on two threads,
+while the machine also ran other jobs (load average 10 to 25 on eight cores),
+so the times are upper figures.
 
 .. list-table::
    :header-rows: 1
@@ -1201,62 +1205,98 @@ took 183 s.
    * - Stream protocol
      - 2 streams, 2 inputs and 2 outputs, window 2, L = 2, J = 1, sequence
        modulus 32 with the run crossing the wrap, 3 packets per source, one
-       commit, at most one duplicate, held-back packet or flush per run
-     - 2,585,812
-     - 162 s
+       commit, at most one duplicate, held-back packet, flush or packet
+       refused a slot per run. Duplicates, held-back packets and packets
+       refused a slot come from input 0, and a duplicate can itself be
+       refused a slot.
+     - 1,871,651
+     - 120 s
    * - Stream pipeline
      - 1 stream moving from output 0 to output 1 at B = 2, 2 committing
        inputs, 2 releasing outputs, window 2, L = 1, 4 packets, at most one
-       duplicate, held-back packet or flush per run
-     - 110,824
-     - 14 s
+       duplicate, held-back packet or flush and at most one packet refused a
+       slot per run
+     - 363,662
+     - 57 s
 
 The protocol model treats every unit as a process exchanging messages. Its
 commit is tried in four table scenarios: a stream moving to the other output
 while another attaches, a stream detaching while another stays, two sources
-swapping streams and ports, and a re-base from an empty table. The boundary
-is tried at N = G, which arms as a late commit, and at N = G + 2. G_exp
-follows G in single steps at any time, which covers every timeout.
+swapping streams and ports, and a re-base from an empty table. Input 0 feeds
+the stream that moves in the first and the one that detaches in the second.
+The boundary is tried at N = G, which arms as a late commit, and at
+N = G + 2. G_exp follows G in single steps at any time, which covers every
+timeout. A packet refused a slot passes the early check and is committed
+without a slot, so it meets every commit, release, flush step and arm that a
+packet with a slot meets.
 
 The pipeline model advances one clock cycle per step. It has the arbiter with
 the order of section 8 of the Campobasso-PR Microarchitecture, the flop
 context updated in one cycle, the slot pointer RAM whose write is seen by a
 read in the next cycle, and the registered expiry flag and releasable vector.
+The refused marks are kept in the flop context beside the held flags and
+enter the releasable vector as held flags do. The model also checks that a
+refused head is released within 6 cycles in which the arbiter takes no other
+event, the commit to releasable budget of the Campobasso-PR
+Microarchitecture, section 8, so it never waits for G_exp.
+
+The new checks were seen to fail on deliberate faults in copies of the
+pipeline model. With the refused mark left out of the registered releasable
+vector, the model reports a refused head that waits beyond the pipeline. With
+a packet that has a slot held at a refused position, it reports a position
+both held and refused. With the mark left set by the release, it reports a
+release request that the stream does not expect.
 
 20.2 Findings and decisions
 ---------------------------
 
-The pipeline model found one fault. With the releasable entry masked for one
-cycle after a release, the entry was recomputed from the new head but from
-the expiry flag of the old head. An output then released a fill for a head
-that was neither held nor expired. The entry is now held low for two cycles
-after a release, and both models pass.
+The pipeline model found one fault before the stream RTL was written. With
+the releasable entry masked for one cycle after a release, the entry was
+recomputed from the new head but from the expiry flag of the old head. An
+output then released a fill for a head that was neither held nor expired. The
+entry is now held low for two cycles after a release, and both models pass.
 
-The following rules were settled while writing the models:
+The models found no fault in the commit of a packet refused a slot or in the
+refused mark of section 8.4. The following rules were settled while writing
+the models:
 
-- A packet looked up for a detaching stream before retirement can commit after
-  it. It is classified against the stream context, which is kept after the
-  detach, and is late because s < B <= NE.
+- A packet looked up for a detaching stream before retirement can commit
+  after it. It is classified against the stream context, which is kept after
+  the detach, and is late because s < B <= NE.
 - A packet beyond the window whose position is already decided (below F) is
   late, not an overrun, because the first row of the classification wins.
 - F only moves forward. An overrun at s sets F to the later of F and s + 1.
 - An output needs no way to withdraw a release request. A releasable head
   stays releasable until it is released, and each output has one request
   outstanding, so a request made from the registered vector is always still
-  valid when the stream takes it.
+  valid when the stream takes it. A refused head follows the same rule,
+  because a mark is cleared only by the release of its position.
 - The boundary check depends on G counting every header that reads the table.
   When only routed headers move G, the protocol model arms a boundary at or
   behind a header already looked up.
+- A packet refused a slot is accounted once, when it is dropped. Its commit
+  sets a mark or moves F and is never accounted again, and the fill that
+  replaces a refused position is one more position leaving, not a packet.
+- A mark is set only for a stream attached for s. Every mark set on a
+  detaching stream lies below B and leaves before the commit retires, as
+  section 8.4 states, so no mark is left on an idle stream.
 
 20.3 What the models leave out
 ------------------------------
 
-The models were cut to finish in well under five minutes. They leave out the
-states before the first commit (G unset), the resync rule, malformed packets,
-the table clear, table writes and copy-back, more than one commit, more than
-one duplicate, held-back packet or flush in a run, buffer slots and caps, the
-admission bound, output disable and stall, counters and interrupts. Overrun
-is reached only with the window of 2. The models do not check that a fill
-decision is final, because a real packet held instead of a decided fill
-breaks none of the properties above. That rule and the recovery through the
-force point are left to the top-level timeout and output stall tests.
+The models were cut to finish within five minutes. They leave out the states
+before the first commit (G unset), the resync rule, malformed packets, the
+table clear, table writes and copy-back, more than one commit, more than one
+duplicate, held-back packet or flush in a run, buffer slots and caps, the
+admission bound, output disable and stall, counters and interrupts. In the
+protocol model a packet refused a slot takes the place of the one disturbance
+of the run, except that a duplicate can itself be refused a slot, so a
+refused position offered again with a slot is reached only in the pipeline
+model, as is a flush step that meets a mark. Input 1 is never disturbed, so
+the stream that attaches in the first scenario and the one that stays in the
+second meet only a flush. Overrun is reached only with the window of 2. The
+models do not check that a fill decision is final, because a real packet held
+instead of a decided fill breaks none of the properties above. That rule and
+the recovery through the force point are left to the top-level timeout and
+output stall tests. The pipeline model takes the refused mark from
+section 8.4, not from the stream RTL.

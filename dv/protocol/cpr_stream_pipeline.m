@@ -15,7 +15,9 @@ const
   LAST_G       : RUN - 1 + LAG;
   TOP          : RUN + 1;
   DISTURBANCES : 1;          -- held-back packets, duplicates and flushes in all
+  NO_SLOT      : 1;          -- packets refused a slot in all
   MASK_CYCLES  : 2;          -- cycles the releasable entry stays low after a release
+  RELEASE_WAIT : 6;          -- commit to releasable, from the pipeline budget
 
 type
   seq_t      : 0..TOP;
@@ -29,6 +31,7 @@ type
   request_t : record
     valid : boolean;
     seq   : seq_t;
+    slot  : boolean;
   end;
 
   response_t : record
@@ -57,6 +60,7 @@ var
   -- Stream flop context
   next         : seq_t;
   held         : array [position_t] of boolean;
+  refused      : array [position_t] of boolean;
   force        : seq_t;
   flushing     : boolean;
   flush_point  : seq_t;
@@ -88,7 +92,9 @@ var
   offered      : array [0..RUN-1] of count_t;
   resolved     : array [0..RUN-1] of count_t;
   disturbances : 0..DISTURBANCES;
+  refusals     : 0..NO_SLOT;
   expected     : seq_t;
+  refused_wait : 0..RELEASE_WAIT + 1;  -- free arbiter cycles with a refused head
 
 -- -----------------------------------------------------------------------------
 -- Window rules on the flops of this cycle
@@ -103,9 +109,14 @@ begin
   return in_window(s) & held[s % WINDOW];
 end;
 
+function is_refused(s : seq_t) : boolean;
+begin
+  return in_window(s) & refused[s % WINDOW];
+end;
+
 function decided(s : seq_t) : boolean;
 begin
-  return !is_held(s) &
+  return !is_held(s) & !is_refused(s) &
          (s + LAG <= station_exp | s < force | (flushing & s < flush_point));
 end;
 
@@ -117,14 +128,15 @@ end;
 
 function releasable_exact(p : output_t) : boolean;
 begin
-  return next < TOP & route(next) = p & (is_held(next) | decided(next));
+  return next < TOP & route(next) = p &
+         (is_held(next) | is_refused(next) | decided(next));
 end;
 
 -- Same test as the releasable vector makes it, with the registered expiry
 function releasable_registered(p : output_t) : boolean;
 begin
   return next < TOP & route(next) = p &
-         (is_held(next) |
+         (is_held(next) | is_refused(next) |
           (expired_reg | next < force | (flushing & next < flush_point)));
 end;
 
@@ -139,10 +151,12 @@ end;
 -- One clock cycle
 -- -----------------------------------------------------------------------------
 ruleset offer : offer_e; on_input : input_t; tick : boolean; other : boolean;
-        flush_command : boolean; arm_command : boolean do
+        flush_command : boolean; arm_command : boolean; slot : boolean do
 rule "clock"
   -- Environment of this cycle
   (offer = NO_OFFER -> on_input = 0) &
+  (!slot -> (offer = SEND_NEXT | offer = SEND_HELD_BACK | offer = SEND_DUPLICATE) &
+            refusals < NO_SLOT) &
   (offer = SEND_NEXT -> next_offer < RUN & !commit_request[on_input].valid &
                         (armed | arm_request | next_offer < BOUNDARY)) &
   (offer = HOLD_BACK -> on_input = 0 & next_offer < RUN & held_back = RUN &
@@ -208,7 +222,9 @@ begin
     if !flushing then
       point := next;
       for step : 0..WINDOW-1 do
-        if held[(next + step) % WINDOW] then point := next + step + 1; end;
+        if held[(next + step) % WINDOW] | refused[(next + step) % WINDOW] then
+          point := next + step + 1;
+        end;
       end;
       if point != next then
         flushing := true;
@@ -226,12 +242,15 @@ begin
       d := s - next;
       if d < 0 | decided(s) then
         resolve(s);
-      elsif d < WINDOW & held[s % WINDOW] then
+      elsif d < WINDOW & (held[s % WINDOW] | refused[s % WINDOW]) then
         resolve(s);
-      elsif d < WINDOW then
+      elsif d < WINDOW & commit_request[i].slot then
         held[s % WINDOW] := true;
         slot_ram[s % WINDOW].valid := true;
         slot_ram[s % WINDOW].seq := s;
+      elsif d < WINDOW then
+        refused[s % WINDOW] := true;
+        resolve(s);
       else
         resolve(s);
         if s + 1 > force then force := s + 1; end;
@@ -257,6 +276,7 @@ begin
         response_ram.slot := slot_ram[next % WINDOW].seq;
         held[next % WINDOW] := false;
       end;
+      refused[next % WINDOW] := false;
       next := next + 1;
       if flushing & next = flush_point then
         flushing := false;
@@ -264,6 +284,14 @@ begin
       end;
       released := true;
     end;
+  end;
+
+  -- A refused head waits for the pipeline and the arbiter, never for a tick
+  if released | next >= TOP | !is_refused(next) then
+    refused_wait := 0;
+  elsif !taken then
+    refused_wait := refused_wait + 1;
+    assert refused_wait <= RELEASE_WAIT "refused head waits beyond the pipeline";
   end;
 
   -- Registers. The expiry flag still describes the old head in the cycle
@@ -295,6 +323,7 @@ begin
       offered[s] := offered[s] + 1;
       commit_request[on_input].valid := true;
       commit_request[on_input].seq := s;
+      commit_request[on_input].slot := slot;
       if s > station then station := s; end;
     case HOLD_BACK:
       held_back := next_offer;
@@ -306,6 +335,7 @@ begin
       offered[s] := offered[s] + 1;
       commit_request[on_input].valid := true;
       commit_request[on_input].seq := s;
+      commit_request[on_input].slot := slot;
       if s > station then station := s; end;
     case SEND_DUPLICATE:
       s := last_offer;
@@ -313,8 +343,10 @@ begin
       disturbances := disturbances + 1;
       commit_request[on_input].valid := true;
       commit_request[on_input].seq := s;
+      commit_request[on_input].slot := slot;
     else
   end;
+  if !slot then refusals := refusals + 1; end;
   if tick then station_exp := station_exp + 1; end;
   if other then station := station + 1; end;
   if flush_command then
@@ -338,6 +370,7 @@ begin
   next := 0;
   for position : position_t do
     held[position] := false;
+    refused[position] := false;
     undefine slot_ram[position];
     slot_ram[position].valid := false;
   end;
@@ -372,7 +405,9 @@ begin
     resolved[s] := 0;
   end;
   disturbances := 0;
+  refusals := 0;
   expected := 0;
+  refused_wait := 0;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -392,6 +427,12 @@ invariant "every position leaves once all is due"
 
 invariant "every packet offered is accounted once all is due"
   quiet() -> forall s : 0..RUN-1 do resolved[s] = offered[s] end;
+
+invariant "no position both held and refused"
+  forall position : position_t do !(held[position] & refused[position]) end;
+
+invariant "no refused mark is left once all is due"
+  quiet() -> forall position : position_t do !refused[position] end;
 
 invariant "releasable on at most one output"
   !(releasable_reg[0] & releasable_reg[1]);

@@ -16,7 +16,10 @@ const
   FIRST       : 30;   -- the run crosses the wrap of the sequence count
   RUN         : 3;
   LAST        : 0;    -- (FIRST + RUN - 1) mod MODULUS
-  DISTURBANCES: 1;    -- duplicates, held-back packets and flushes in all
+  DISTURBANCES: 1;    -- duplicates, held-back packets, flushes and packets
+                      -- refused a slot in all
+  DISTURBED   : 0;    -- the one input that holds back, duplicates or is
+                      -- refused a slot
 
 type
   seq_t      : 0..MODULUS-1;
@@ -41,6 +44,7 @@ type
     next        : seq_t;
     held        : array [position_t] of boolean;
     holder      : array [position_t] of port_t;
+    refused     : array [position_t] of boolean;
     force       : seq_t;
     flushing    : boolean;
     flush_point : seq_t;
@@ -50,6 +54,7 @@ type
     valid  : boolean;
     stream : stream_t;
     seq    : seq_t;
+    slot   : boolean;
   end;
 
   release_request_t : record
@@ -156,9 +161,14 @@ begin
   return in_window(k, s) & context[k].held[s % WINDOW];
 end;
 
+function is_refused(k : stream_t; s : seq_t) : boolean;
+begin
+  return in_window(k, s) & context[k].refused[s % WINDOW];
+end;
+
 function decided(k : stream_t; s : seq_t) : boolean;
 begin
-  return !is_held(k, s) &
+  return !is_held(k, s) & !is_refused(k, s) &
          (diff(plus(s, LAG), station_exp) <= 0 |
           diff(s, context[k].force) < 0 |
           (context[k].flushing & diff(s, context[k].flush_point) < 0));
@@ -170,7 +180,7 @@ begin
   if !context[k].live then return false; end;
   head := context[k].next;
   return attached_in(epoch_of(head), k) &
-         (is_held(k, head) | decided(k, head));
+         (is_held(k, head) | is_refused(k, head) | decided(k, head));
 end;
 
 function releasable_on(k : stream_t; p : port_t) : boolean;
@@ -205,6 +215,7 @@ begin
   for position : position_t do
     context[k].held[position] := false;
     undefine context[k].holder[position];
+    context[k].refused[position] := false;
   end;
   context[k].force := s;
   context[k].flushing := false;
@@ -216,7 +227,7 @@ end;
 -- -----------------------------------------------------------------------------
 -- Lookup, one header at a time
 -- -----------------------------------------------------------------------------
-procedure lookup(source : port_t; s : seq_t);
+procedure lookup(source : port_t; s : seq_t; slot : boolean);
 var c : copy_t;
     k : stream_t;
 begin
@@ -227,7 +238,8 @@ begin
   if diff(s, station) > 0 then station := s; end;
 
   c := copy_for(s);
-  if diff(s, looked_up) > 0 then looked_up := s; end;
+  -- Only the one arm reads the highest header looked up
+  if !armed & !retired & diff(s, looked_up) > 0 then looked_up := s; end;
   if !table[c][source].valid then
     resolve(source, s);
     return;
@@ -235,7 +247,8 @@ begin
   k := table[c][source].stream;
   assert context[k].live "lookup routed to a stream without context";
 
-  if diff(s, context[k].next) < 0 | decided(k, s) | is_held(k, s) then
+  if diff(s, context[k].next) < 0 | decided(k, s) | is_held(k, s) |
+     is_refused(k, s) then
     resolve(source, s);
     return;
   end;
@@ -244,26 +257,36 @@ begin
   commit_channel[source].valid := true;
   commit_channel[source].stream := k;
   commit_channel[source].seq := s;
+  commit_channel[source].slot := slot;
 end;
 
 -- -----------------------------------------------------------------------------
 -- Sources
 -- -----------------------------------------------------------------------------
-ruleset source : port_t do
+-- A packet sent without a slot passes the early check, is refused a slot
+-- and is committed without one.
+procedure spend_slot(slot : boolean);
+begin
+  if !slot then disturbances := disturbances + 1; end;
+end;
+
+ruleset source : port_t; slot : boolean do
 
   rule "send next packet"
-    next_index[source] < RUN & !commit_channel[source].valid
+    next_index[source] < RUN & !commit_channel[source].valid &
+    (slot | source = DISTURBED & disturbances < DISTURBANCES)
   ==>
   var i : index_t;
   begin
     i := next_index[source];
     token[source][i] := SENT_ONCE;
     next_index[source] := next_index[source] + 1;
-    lookup(source, plus(FIRST, i));
+    spend_slot(slot);
+    lookup(source, plus(FIRST, i), slot);
   end;
 
   rule "hold back next packet"
-    next_index[source] < RUN & disturbances < DISTURBANCES
+    slot & source = DISTURBED & next_index[source] < RUN & disturbances < DISTURBANCES
   ==>
   begin
     disturbances := disturbances + 1;
@@ -273,21 +296,24 @@ ruleset source : port_t do
 
   ruleset i : index_t do
     rule "send a held-back packet"
-      token[source][i] = DELAYED & !commit_channel[source].valid
+      token[source][i] = DELAYED & !commit_channel[source].valid &
+      (slot | source = DISTURBED & disturbances < DISTURBANCES)
     ==>
     begin
       token[source][i] := SENT_ONCE;
-      lookup(source, plus(FIRST, i));
+      spend_slot(slot);
+      lookup(source, plus(FIRST, i), slot);
     end;
 
+    -- A duplicate refused a slot counts once, as a duplicate
     rule "send a duplicate"
-      token[source][i] = SENT_ONCE & disturbances < DISTURBANCES &
+      source = DISTURBED & token[source][i] = SENT_ONCE & disturbances < DISTURBANCES &
       !commit_channel[source].valid
     ==>
     begin
       token[source][i] := SENT_TWICE;
       disturbances := disturbances + 1;
-      lookup(source, plus(FIRST, i));
+      lookup(source, plus(FIRST, i), slot);
     end;
   end;
 
@@ -328,11 +354,16 @@ ruleset source : port_t do
 
     if d < 0 | decided(k, s) then
       resolve(source, s);
-    elsif d < WINDOW & context[k].held[s % WINDOW] then
+    elsif d < WINDOW & (context[k].held[s % WINDOW] | context[k].refused[s % WINDOW]) then
       resolve(source, s);
-    elsif d < WINDOW then
+    elsif d < WINDOW & commit_channel[source].slot then
       context[k].held[s % WINDOW] := true;
       context[k].holder[s % WINDOW] := source;
+    elsif d < WINDOW then
+      -- Counted as no slot when dropped, so accounted here
+      assert attached_in(epoch_of(s), k) "position refused for a stream not attached for it";
+      context[k].refused[s % WINDOW] := true;
+      resolve(source, s);
     else
       resolve(source, s);
       if diff(plus(s, 1), context[k].force) > 0 then
@@ -387,6 +418,7 @@ ruleset p : port_t do
       context[k].held[position] := false;
       undefine context[k].holder[position];
     end;
+    context[k].refused[position] := false;
 
     context[k].next := plus(s, 1);
     if context[k].flushing & context[k].next = context[k].flush_point then
@@ -421,7 +453,6 @@ ruleset offset : offset_t do
       boundary := n;
       station := plus(n, MODULUS - 1);
       station_exp := station;
-      looked_up := station;
     else
       if diff(n, station) > 0 then
         boundary := n;
@@ -431,6 +462,7 @@ ruleset offset : offset_t do
       assert diff(boundary, looked_up) > 0 "boundary at or behind a header already looked up";
     end;
     armed := true;
+    undefine looked_up;
 
     for k : stream_t do
       if attached_in(1, k) & !attached_in(0, k) then
@@ -471,7 +503,8 @@ ruleset k : stream_t do
       assert context[k].live "flush of a stream without context";
       point := context[k].next;
       for step : 0..WINDOW-1 do
-        if context[k].held[plus(context[k].next, step) % WINDOW] then
+        if context[k].held[plus(context[k].next, step) % WINDOW] |
+           context[k].refused[plus(context[k].next, step) % WINDOW] then
           point := plus(context[k].next, step + 1);
         end;
       end;
@@ -498,7 +531,7 @@ begin
 end;
 
 -- Source i is sent on input i. The scenarios are: stream 0 moves to the
--- other port while stream 1 attaches; stream 1 detaches while stream 0 stays;
+-- other port while stream 1 attaches; stream 0 detaches while stream 1 stays;
 -- the two sources swap streams and ports; and a re-base from an empty table.
 ruleset scenario : 0..3 do
   startstate "scenario"
@@ -517,7 +550,7 @@ ruleset scenario : 0..3 do
       case 1:
         map(0, 0, 0, 0);
         map(0, 1, 1, 1);
-        map(1, 0, 0, 0);
+        map(1, 1, 1, 1);
       case 2:
         map(0, 0, 0, 0);
         map(0, 1, 1, 1);
@@ -542,6 +575,7 @@ ruleset scenario : 0..3 do
       context[k].flushing := false;
       for position : position_t do
         context[k].held[position] := false;
+        context[k].refused[position] := false;
       end;
       undefine expected[k];
       started[k] := false;
@@ -589,10 +623,25 @@ invariant "every packet sent is accounted once all is due"
     end
   end;
 
-invariant "held packets sit inside the window of a live stream"
+invariant "held packets and refused marks belong to a live stream"
   forall k : stream_t do
     forall position : position_t do
-      !context[k].held[position] | context[k].live
+      !(context[k].held[position] | context[k].refused[position]) | context[k].live
+    end
+  end;
+
+invariant "no position both held and refused"
+  forall k : stream_t do
+    forall position : position_t do
+      !(context[k].held[position] & context[k].refused[position])
+    end
+  end;
+
+invariant "no refused mark is left once all is due"
+  quiet() ->
+  forall k : stream_t do
+    forall position : position_t do
+      !context[k].refused[position]
     end
   end;
 
