@@ -683,3 +683,132 @@ output ready
 header beat in to header beat out, idle output         32 cycles or fewer
 copy-back after a swap                                 section 7.4
 =====================================================  =======================
+
+12 Protocol model results
+=========================
+
+The commit and copy-back protocol of the tables was model-checked in Murphi
+in two models, which are kept in dv/protocol and are run by make model,
+outside make ci. The protocol model treats the ingress, the tables, the
+weight path and the control unit as processes exchanging messages, and a
+message that the state of its receiver does not expect is an error. The
+pipeline model advances one clock cycle per step and follows the tables as
+built (Campobasso-PR Weighting Engine Microarchitecture, section 4): the
+lookup decision, map read and entry check in three stages, the commit states,
+the in-flight count per copy with the take-back of an unmapped lookup, the
+idle count, the two copy-back schedulers with their pending and write
+registers, the single-port RAMs with the ranks of section 4.5 of that
+document, and the APB access states.
+
+Both models check the following:
+
+- every map and model read of a packet returns the contents of the epoch
+  fixed at its lookup, also for a packet stalled across a retirement,
+- no accepted packet before the boundary of the commit that made the active
+  epoch is weighted by that epoch,
+- the swap is never taken while a packet of the old epoch is in flight, and
+  the pipeline model also checks that it is not held once none is,
+- the copy-back never writes a copy that a packet in flight still reads, and
+  in the pipeline model it never loses its RAM port,
+- the active copy always holds epoch E, the shadow copy holds the last
+  accepted writes outside the copy-back, and at the end of the copy-back it
+  holds every write, so no table write is lost,
+- APB reads return the contents of epoch E (active) or of the last writes
+  (shadow),
+- the in-flight count of each copy equals the packets of that copy between
+  their lookup and their last model read.
+
+A liveness property states that from every reachable state a state can be
+reached in which no commit is in progress, so every commit retires, swaps and
+finishes its copy-back once its conditions can hold. This also rules out
+deadlock.
+
+12.1 Sizes and results
+----------------------
+
+The models were checked at the size below. Two map entries and two antennas
+are loaded alike in both copies, and the shadow holds one changed map entry
+(made invalid) and one changed antenna, both marked for the copy-back, when
+the run starts. Sequences run modulo 16 from 14, so every run crosses the
+wrap, with J = 1, K = 3, IDLE = 2 and LAG of 1 and of 2. Each run has at
+most 3 headers at H - 1, H or H + 1 on either map entry, at most 2 packets
+between lookup and their last model read, each reading both antennas, at
+most 2 commit commands and one table operation (a write of antenna 0, or a
+read of antenna 1 from either copy). The commands are a commit or a re-base
+at N = H, H + 1 or H + 2 in the protocol model, and a commit at N = H or
+H + 1 or a re-base at N = H + 2 in the pipeline model. The weight path may
+stall a packet for any number of steps. The state counts and run times were
+measured with make model, on two threads, while the machine also ran other
+jobs (load average 10 to 25 on eight cores), so the times are upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - Weighting engine protocol
+     - 2,200,184
+     - 52 s
+     - no error
+   * - Weighting engine tables pipeline
+     - 2,862,531
+     - 65 s
+     - no error
+
+Two of the checks were seen to fail on deliberate faults in copies of the
+models. With a swap allowed while one packet of the old epoch is in flight,
+the pipeline model reports a swap during that packet. With the stale check
+left out, the protocol model reports a packet before the boundary weighted by
+the epoch of its commit.
+
+12.2 Findings and decisions
+---------------------------
+
+The models found no fault in the tables. They found one gap in the wording of
+this specification. A re-base forgets R (section 7.3), so a header before the
+boundary of the last retired commit that is looked up after a re-base is not
+stale. It is accepted and weighted by the active epoch, which is the epoch of
+that commit, although invariant 2 of section 2 says that a commit applies to
+no packet before its boundary. The protocol model reached it with a commit at
+N = H (late, B = H + 1), retired by idle time, a re-base at N = B and then a
+header at B - 1. The models now check the boundary of a commit only until the
+next re-base, and invariant 2 needs the same exception.
+
+The following was settled while writing the models:
+
+- The in-flight count is kept per copy and not per epoch. The protocol model
+  checks that every packet of the active copy has epoch E and every packet of
+  the shadow copy epoch E + 1, so the two are the same. No lookup takes the
+  active copy once a commit retires, so the count of the old active copy only
+  falls until the swap.
+- The term of the swap condition that holds the swap for a lookup of the same
+  edge that takes the active copy is not needed. In the retiring state every
+  header before B is stale, and every other header takes the shadow copy.
+  With the term removed from a copy of the pipeline model every check still
+  passes. The tables keep it as a guard.
+- The copy-back writes the RAM output of the read one cycle earlier. A first
+  version of the pipeline model took the data of the read of the same cycle
+  and reported a lost table write. This was a slip of the model, not of the
+  tables.
+
+12.3 What the models leave out
+------------------------------
+
+The models leave out the clear after reset, headers more than one slice from
+H (so sequence errors arise only when a re-base moves H under a header in
+flight), more than 2 commands, 3 headers and one table operation per run,
+writes of the map table during the run, map and model indices other than the
+two modelled, refused and out-of-range table operations other than those made
+during a commit, the header checks, framing repair, the weight arithmetic,
+counters and the interrupt. The protocol model has no idle count of its own
+cycles. It counts idle time in steps in which no packet of epoch E is in
+flight and no lookup is waiting. Register writes of LAG, JUMP and IDLE during
+a run, and IDLE = 0, are not modelled. The models take a model read at the
+edge that addresses the RAM. The entry is registered one cycle later, after
+the in-flight count of its packet may have fallen, and this is safe only
+because the copy-back cannot write that copy before the third edge after the
+swap. That margin was derived from the microarchitecture and is not checked
+by the models.
