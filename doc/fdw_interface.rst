@@ -754,8 +754,8 @@ jobs (load average 10 to 25 on eight cores), so the times are upper figures.
      - 52 s
      - no error
    * - Weighting engine tables pipeline
-     - 2,862,531
-     - 65 s
+     - 2,849,837
+     - 72 s
      - no error
 
 Two of the checks were seen to fail on deliberate faults in copies of the

@@ -96,8 +96,6 @@ var
   access_table : table_e;
   access_index : entry_t;
   access_value : value_t;
-  access_copy  : copy_t;
-  access_read  : value_t;
 
   -- Inputs of the next cycle
   phase        : 0..2;
@@ -446,15 +444,13 @@ begin
     if counted then decide_map := ram[MAP][lookup_copy][index]; else decide_map := 0; end;
   end;
   if issue & reading then
-    access_read := ram[access_table][target][access_index];
     if target = active then
-      assert access_read = frozen[access_table][access_index]
+      assert ram[access_table][target][access_index] = frozen[access_table][access_index]
         "read of the active copy differs from epoch E";
     else
-      assert access_read = written[access_table][access_index]
+      assert ram[access_table][target][access_index] = written[access_table][access_index]
         "read of the shadow copy differs from the last write";
     end;
-    access_copy := target;
   end;
   -- The copy-back writes the RAM output of the read one cycle earlier
   for t : table_e do
@@ -508,8 +504,6 @@ begin
     undefine access_op;
     undefine access_index;
     undefine access_value;
-    undefine access_copy;
-    undefine access_read;
     access_table := MAP;
   end;
 
@@ -694,8 +688,6 @@ begin
   access_table := MAP;
   undefine access_index;
   undefine access_value;
-  undefine access_copy;
-  undefine access_read;
 
   for s : slot_t do
     undefine packet[s];
