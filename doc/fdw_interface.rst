@@ -55,8 +55,11 @@ of b when d(a, b) > 0.
 2. Every packet is weighted wholly from one copy of each table, and its
    output header carries the epoch of that copy. A commit with boundary B
    applies to every packet with n at or after B, and to none before it. A
-   re-base (section 7.3) is the exception: it applies to the packets looked
-   up after it.
+   re-base (section 7.3) is the exception in two ways. It applies only to
+   the packets looked up after it. It also forgets R, so a packet before the
+   boundary of the last retired commit that is looked up while the re-base
+   is armed is not stale, and when it also lies before the re-base boundary
+   it is weighted by the active epoch, which is the epoch of that commit.
 3. Packets leave in the order in which their headers were taken.
 4. The output is a function of the input bytes, the tables and the
    registers as given in sections 5 and 6, with no other rounding.
@@ -410,8 +413,10 @@ The context map has 1,024 entries indexed by {source, group}, and the
 antenna model 256 entries indexed by antenna number. Each has two copies.
 One copy of each is active, and the other is the shadow. APB writes go to
 the shadow. Both copies can be read over APB. After reset both copies of
-both tables are cleared to zero (map entries invalid, gains 0), which takes
-1,024 cycles, and until then every header is unmapped.
+both tables are cleared to zero (map entries invalid, gains 0). The clear
+ends at the 1,024th rising edge after the last edge at which rst_n is low,
+and STATUS.cleared is set at that edge. Every header looked up before then
+is unmapped.
 
 7.2 Lookup
 ----------
@@ -466,10 +471,15 @@ otherwise                                        H + 1      none, late commit
 ===============================================  =========  =================
 
 A late commit is counted, sets the late commit cause and STATUS.late. A
-re-base also forgets R. It is the recovery after the time base restarts. A
-re-base accepted while a commit is armed replaces that commit, with the
-shadow copies as they are, so software can recover when the armed boundary
-can no longer be reached.
+re-base also forgets R. It is the recovery after the time base restarts, and
+a kept R would then make every packet of the new time base stale. As a
+consequence, a header before the boundary of the last retired commit that is
+looked up while the re-base is armed is not stale. When its n also lies
+before N, it takes the active copies and is weighted by the epoch of that
+commit, which is the exception to invariant 2 of section 2. A re-base
+accepted while a commit is armed replaces that commit, with the shadow
+copies as they are, so software can recover when the armed boundary can no
+longer be reached.
 
 A command takes effect at the rising edge at which its APB write completes.
 When a lookup falls on that same edge, the lookup comes first and the arm
@@ -480,37 +490,43 @@ otherwise.
 7.4 Retirement and swap
 -----------------------
 
-An armed commit retires at the first lookup of a header with
-d(n, B) >= LAG that is not a sequence error. It also retires at the edge at
-which the idle count reaches IDLE while d(B, H) <= 1, so that no sequence
-between H and B can turn stale. The idle count restarts at every lookup that
-is not a sequence error, is held at zero while a packet of epoch E is in
-flight, and counts every other cycle. A lookup on the edge at which the
-count would reach IDLE comes first and restarts it. IDLE = 0 turns the idle
-rule off. From retirement on, R = B and packets with n before B are stale
-(section 7.2). Because B never lies more than one slice ahead of H at
-retirement, R can never be ahead of a later boundary.
+An armed commit retires at the first lookup of a header with d(n, B) >= LAG
+that is not a sequence error. It also retires at the edge at which the idle
+count reaches IDLE while d(B, H) <= 1, so that no sequence between H and B
+can turn stale. The idle count restarts at every lookup that is not a
+sequence error, is held at zero while a packet of epoch E is in flight, and
+counts every other cycle. A lookup on the edge at which the count would
+reach IDLE comes first and restarts it. IDLE = 0 turns the idle rule off.
+From retirement on, R = B and packets with n before B are stale (section
+7.2). Because B never lies more than one slice ahead of H at retirement, R
+can never be ahead of a later boundary. When d(H, B) > K already holds at
+the retirement, R = B makes no header stale, because every header that is
+not a sequence error lies at or after H - K, and R is then forgotten by the
+rule of section 7.2.
 
-A packet is in flight from its lookup to its last antenna model read. The
-swap waits until no packet of epoch E is in flight. The copies then swap
-roles and E becomes E + 1. The map and model entries written since the
-previous commit are then copied from the new active copy into the new shadow
-copy. The copy-back reads the active map in cycles without a lookup and the
-active model in cycles without a model read of the weight path, and it has
-priority over APB reads of the active copies. While every input packet has
-at least one payload beat it ends within 16 + 2 Dm + (P + 1) Da cycles of
-the swap, where Dm and Da are the numbers of map and model entries written
-since the previous commit. A run of dropped header-only packets delays the
-map copy by one cycle for each of their lookups. The commit is then done:
-STATUS.busy clears, the commit done cause is set, and the shadow can be
-written again.
+A packet is in flight from its lookup until its last payload beat has
+entered the weight path, which is at or after its last antenna model read. A
+packet counts as in flight on the edge at which that beat enters. The swap
+takes place at the first edge before which no packet of epoch E is in
+flight, so it falls on the edge after the last such beat and never on that
+edge. The copies then swap roles and E becomes E + 1. The map and model
+entries written since the previous commit are then copied from the new
+active copy into the new shadow copy. The copy-back reads the active map in
+cycles without a lookup and the active model in cycles without a model read
+of the weight path, and it has priority over APB reads of the active copies.
+While every input packet has at least one payload beat it ends within
+16 + 2 Dm + (P + 1) Da cycles of the swap, where Dm and Da are the numbers
+of map and model entries written since the previous commit. A run of dropped
+header-only packets delays the map copy by one cycle for each of their
+lookups. The commit is then done: STATUS.busy clears, the commit done cause
+is set, and the shadow can be written again.
 
 A packet stalled in the engine across a retirement keeps its epoch and copy.
-Its remaining model reads are made before the swap, because a packet is in
-flight until its last model read and the swap waits for it. A packet whose
-input stops in mid-payload holds the swap until the input stop limit
-completes it (section 5.4). With INPUT_STOP = 0 it holds the swap until its
-input ends or the engine is reset.
+Its remaining model reads are made before the swap, because the packet is in
+flight until its last payload beat has entered the weight path and the swap
+waits for it. A packet whose input stops in mid-payload holds the swap until
+the input stop limit completes it (section 5.4). With INPUT_STOP = 0 it
+holds the swap until its input ends or the engine is reset.
 
 The idle count runs while no commit is armed. A count that reached IDLE
 before a commit is armed retires that commit at the first edge after the
@@ -674,9 +690,30 @@ Op  Name              Action
 
 Operations 1 and 3 are refused with pslverr while a commit is in progress.
 An index above 255 for the model table is refused with pslverr. Operation 2
-completes at any time, after wait states while the copy-back or the weight
-path uses the active copy. Every write marks its entry as written since the
+completes at any time. Every write marks its entry as written since the
 previous commit.
+
+Every table operation takes wait states. Once the clear after reset has
+finished (section 9.4), the access phase of a TABLE_OP write lasts the
+number of cycles below, counted from its first cycle with penable high up
+to and including the cycle with pready high.
+
+======================  ==========================================
+Operation               Access phase
+======================  ==========================================
+0, none                 2 cycles
+1, write                2 cycles
+3, read shadow          3 or 4 cycles
+2, read active          3 to P + 3 cycles outside a copy-back
+refused                 1 to 3 cycles
+======================  ==========================================
+
+A read completes two cycles after the cycle in which its RAM is read, and
+that is its first access cycle when the RAM is free then. The weight path
+and the copy-back come before APB operations on the active copies. The
+weight path leaves each active RAM free at least once in every P + 1
+cycles. An operation 2 that meets the copy-back of its table waits until
+that copy-back has ended (section 7.4) and then as above.
 
 An operation 2 returns the entry of the copy that was active at the edge at
 which its RAM read was issued. When a swap falls in its wait states, this
@@ -840,7 +877,9 @@ that commit, although invariant 2 of section 2 says that a commit applies to
 no packet before its boundary. The protocol model reached it with a commit at
 N = H (late, B = H + 1), retired by idle time, a re-base at N = B and then a
 header at B - 1. The models now check the boundary of a commit only until the
-next re-base, and invariant 2 needs the same exception.
+next re-base. Invariant 2 of section 2 and the re-base rule of section 7.3
+now state the same exception, and the top-level test fdw_rebase_forget runs
+the case that the protocol model reached.
 
 The following was settled while writing the models:
 
