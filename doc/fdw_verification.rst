@@ -116,7 +116,10 @@ lookup on that edge as still armed, and takes a packet as held from the edge
 after its header until its last beat leaves. A re-base accepted while a
 commit is armed keeps the commit's epoch, image and written-entry counts, and
 sets B = N, H = N - 1 and forgets R. Packets looked up before it keep the copy
-they were given.
+they were given. Every re-base forgets R, so a header before the boundary of
+the last retired commit that is looked up while the re-base is armed is
+accepted, and it takes the active copy when it also lies before N (section
+7.3).
 
 2.4 Windows and open entries
 ----------------------------
@@ -334,6 +337,10 @@ fdw_rebase            (D3) time base restart to 0 from 0x70000000: sequence erro
                       replaced by a re-base while armed, and with the idle rule on retired
                       although sequence errors follow its last lookup. (D13) a re-base three
                       slices behind H, with a late packet after it and a stale one
+fdw_rebase_forget     a late commit at N = H retired by the idle rule, then a re-base at its
+                      boundary B with the idle rule off, headers at B - 1 and B - 3 weighted
+                      by the epoch of the late commit, headers from B on by the epoch of the
+                      re-base, and B - 1 stale once the re-base has retired by LAG
 fdw_corrupt_seq       (D3) corrupted sequences far ahead and behind, then a run of 300 packets
                       across 2^31 past the boundary and the 2^32 wrap, with no stale packet
 fdw_stall_retire      (D2) one antenna per beat, output stalled mid-packet while the next header

@@ -276,6 +276,7 @@ class Commit:
     swap: tuple = None
     done: tuple = None
     marks: list = field(default_factory=list)     # timeline entries made by the retirement
+    kept: tuple = None                            # R and the forgotten note before it
 
 
 class ModelError(Exception):
@@ -321,6 +322,7 @@ class Engine:
         self.clear_done = (cycle + CLEAR_CYCLES, cycle + CLEAR_CYCLES + CLEAR_SLACK)
         self.highest = None
         self.retired = None
+        self.forgotten = None
         self.epoch = 0
         self.boundary = 0
         self.commit = None
@@ -404,7 +406,9 @@ class Engine:
     def retire(self, lo, hi):
         commit = self.commit
         commit.retire = (lo, hi)
+        commit.kept = (self.retired, self.forgotten)
         self.retired = commit.boundary
+        self.forgotten = None
         swap_hi = max(hi, self.inflight.get(self.epoch, -INF))
         commit.swap = (lo, swap_hi)
         copy = 16 + 2 * commit.changed_map + (commit.beats + 1) * commit.changed_model
@@ -427,6 +431,7 @@ class Engine:
             entries.remove(entry)
         commit.marks = []
         commit.retire = commit.swap = commit.done = None
+        self.retired, self.forgotten = commit.kept
 
     def extend_copy(self, cycles):
         """A dropped header-only packet takes the map from the copy-back."""
@@ -574,6 +579,8 @@ class Engine:
         self.signal("h_valid", cycle, cycle, 1)
         if self.retired is not None and serial(self.highest, self.retired) > BACK_LIMIT:
             self.retired = None
+        if self.forgotten is not None and serial(self.highest, self.forgotten[0]) > BACK_LIMIT:
+            self.forgotten = None
         if expected.fate == "stale":
             self.counters[C_STALE].add(cycle, cycle)
             self.causes[CAUSE_STALE].add(cycle, cycle)
@@ -585,6 +592,9 @@ class Engine:
         else:
             self.weigh(expected, seq, epoch, a0, f0, models)
             self.inflight[epoch] = max(self.inflight.get(epoch, -INF), expected.finish)
+            if (self.forgotten is not None and epoch == self.forgotten[1]
+                    and serial(seq, self.forgotten[0]) < 0):
+                self.cover["header before a boundary forgotten by a re-base"] += 1
         commit = self.commit
         if (commit is not None and commit.retire is None
                 and serial(seq, commit.boundary) >= self.registers["LAG"]):
@@ -845,7 +855,7 @@ class Engine:
             self.signal("HIGHEST", cycle, cycle, self.highest)
             self.signal("h_valid", cycle, cycle, 1)
             if rebase:
-                self.retired = None
+                self.forget_boundary()
         elif serial(target, self.highest) > 0:
             boundary = target
         else:
@@ -867,6 +877,13 @@ class Engine:
         self.commit = commit
         self.commit_log.append(commit)
 
+    def forget_boundary(self):
+        """A re-base forgets R. The boundary and the epoch of its commit are
+        kept to note the packets before it that this lets through."""
+        if self.retired is not None:
+            self.forgotten = (self.retired, self.epoch)
+        self.retired = None
+
     def refused_command(self, cycle):
         self.counters[C_REFUSED].add(cycle, cycle)
         self.causes[CAUSE_REFUSED].add(cycle, cycle)
@@ -882,7 +899,7 @@ class Engine:
         commit.boundary = target
         commit.arm = cycle
         self.highest = (target - 1) & MASK32
-        self.retired = None
+        self.forget_boundary()
         self.signal("HIGHEST", cycle, cycle, self.highest)
         self.signal("h_valid", cycle, cycle, 1)
         self.signal("late", cycle, cycle, 0)

@@ -773,6 +773,46 @@ def rebase_while_armed(stim, time):
     return time + copy + DONE_MARGIN
 
 
+def test_rebase_forget(stim):
+    """A re-base forgets R, so a header before the boundary of the last
+    retired commit is weighted by that commit's epoch (section 7.3)."""
+    rng = stim.rng
+    seq = 0x5000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(2, 7)], seq=seq, idle=64,
+                          lag=2)
+    stim.pace(0, "full")
+    for k in range(6):
+        stim.packet(time, 2, 7, seq + k, amp=12)
+        time += 40
+    highest = seq + 5
+    boundary = highest + 1
+
+    # Late commit at N = H, retired by the idle rule
+    for antenna in range(2):
+        stim.write_model(antenna, *random_model(rng, seq, 1 << 8), time=time + 100)
+    copy = stim.commit(highest)
+    stim.read(STATUS, stim.apb_time + 64 + copy + DONE_MARGIN)
+    stim.read(BOUNDARY)
+
+    # The idle count already stands at IDLE, so it is turned off first to keep
+    # the re-base armed until a header retires it by LAG
+    stim.write(IDLE, 0)
+    for antenna in range(2):
+        stim.write_model(antenna, *random_model(rng, seq, 1 << 8))
+    copy = stim.commit(boundary, rebase=True)
+    stim.read(STATUS)
+    stim.read(HIGHEST)
+    stim.read(BOUNDARY)
+
+    # Before B with R forgotten, then the new epoch from B, then stale once
+    # the re-base has retired and R = B again
+    time = stim.apb_time + 20
+    for offset in (-1, -3, -1, 0, 1, 2, -1, 3):
+        stim.packet(time, 2, 7, boundary + offset, amp=12)
+        time += 40
+    stim.final_reads(time + copy + DONE_MARGIN)
+
+
 def test_corrupt_seq(stim):
     rng = stim.rng
     time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(6, 1), (6, 2)], seq=0x2000,
@@ -1526,6 +1566,7 @@ TESTS = {
     "fdw_gap_free": (test_gap_free, 128),
     "fdw_clear_race": (test_clear_race, 129),
     "fdw_count_limit": (test_count_limit, 130),
+    "fdw_rebase_forget": (test_rebase_forget, 131),
     "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
     "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }
