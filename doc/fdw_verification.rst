@@ -596,9 +596,11 @@ fate, but the compare does not check that those points were reached.
 
 The following is not checked:
 
-- The exact cycle of internal events (retirement by the idle rule, swap, end
-  of the copy-back, counter updates). Only the bounds of section 2.4 are
-  used, and accesses inside them are open.
+- The exact cycle of internal events at the ports (retirement by the idle
+  rule, swap, end of the copy-back, counter updates). Only the bounds of
+  section 2.4 are used, and accesses inside them are open. The tables unit
+  test checks the edges of retirement and swap at the ports of the tables
+  (section 4.1).
 - The drain bound rests on the performance figures, which the specification
   states as targets. A design slower than them can make an open entry look
   certain.
@@ -611,19 +613,30 @@ The following is not checked:
 - The copy-back bound while a header-only packet is accepted, which the
   specification does not give. The model applies the bound of section 7.4
   as if every packet had a payload beat.
-- A command or table write on the edge at which busy clears. That edge lies
-  inside the copy-back window and cannot be placed from the stimulus, so
-  fdw_apb_rules sends commands every other cycle across the window and the
-  model accepts either answer inside it.
-- A re-base on the edge of a lookup that retires the commit. The model
-  follows the rule on the state before the edge (the re-base is accepted and
-  the retirement taken back), but no test places one there.
-- The edge of an idle retirement at the arm. The model expects it from the
-  edge after the arm (section 7.4) within its idle window, and fdw_idle_arm
-  shows only that busy and the done cause agree.
-- Which copy an active read spanning a swap returns. The model allows either
-  copy inside the swap window, so fdw_read_swap checks the data against the
-  two copies and not against the edge of the RAM read.
+- A command or table write on the edge at which STATUS.busy clears, at the
+  ports. That edge lies inside the copy-back window and cannot be placed
+  from the stimulus, so fdw_apb_rules sends commands every other cycle
+  across the window and the model accepts either answer inside it. The
+  tables unit test (section 4.1) checks that the tables refuse a command and
+  a table write on the edge at which their own busy clears, which is one
+  edge earlier. The refusal on the later edge is made by the control unit
+  and is checked only by the assertions of its bound checker, in a run that
+  happens to reach that edge.
+- A re-base on the edge of a lookup that retires the commit, at the ports.
+  The model follows the rule on the state before the edge (the re-base is
+  accepted and the retirement taken back), but no top-level test places one
+  there. The tables unit test checks it (section 4.1, case
+  rebase_meets_retirement).
+- The exact edge of an idle retirement at the arm, at the ports.
+  fdw_idle_arm checks with STATUS reads that it falls within four edges
+  after the arm (the idle window of section 2.4), and that busy and the done
+  cause agree. The tables unit test checks that it falls on the edge after
+  the arm (case idle_meets_lookup).
+- Which copy an active read spanning a swap returns. fdw_read_swap reaches
+  such reads, but the model allows either copy inside the swap window, so
+  the data is checked against the two copies and not against the edge of
+  the RAM read. The tables unit test also accepts either copy for an active
+  read that completes within four edges after a swap.
 - Cycle-level tvalid and tready protocol, which the testbench checks and
   reports as violation lines.
 - Input tready while the output is not surely ready, and in the first four
