@@ -116,7 +116,10 @@ lookup on that edge as still armed, and takes a packet as held from the edge
 after its header until its last beat leaves. A re-base accepted while a
 commit is armed keeps the commit's epoch, image and written-entry counts, and
 sets B = N, H = N - 1 and forgets R. Packets looked up before it keep the copy
-they were given.
+they were given. Every re-base forgets R, so a header before the boundary of
+the last retired commit that is looked up while the re-base is armed is
+accepted, and it takes the active copy when it also lies before N (section
+7.3).
 
 2.4 Windows and open entries
 ----------------------------
@@ -334,6 +337,10 @@ fdw_rebase            (D3) time base restart to 0 from 0x70000000: sequence erro
                       replaced by a re-base while armed, and with the idle rule on retired
                       although sequence errors follow its last lookup. (D13) a re-base three
                       slices behind H, with a late packet after it and a stale one
+fdw_rebase_forget     a late commit at N = H retired by the idle rule, then a re-base at its
+                      boundary B with the idle rule off, headers at B - 1 and B - 3 weighted
+                      by the epoch of the late commit, headers from B on by the epoch of the
+                      re-base, and B - 1 stale once the re-base has retired by LAG
 fdw_corrupt_seq       (D3) corrupted sequences far ahead and behind, then a run of 300 packets
                       across 2^31 past the boundary and the 2^32 wrap, with no stale packet
 fdw_stall_retire      (D2) one antenna per beat, output stalled mid-packet while the next header
@@ -589,9 +596,11 @@ fate, but the compare does not check that those points were reached.
 
 The following is not checked:
 
-- The exact cycle of internal events (retirement by the idle rule, swap, end
-  of the copy-back, counter updates). Only the bounds of section 2.4 are
-  used, and accesses inside them are open.
+- The exact cycle of internal events at the ports (retirement by the idle
+  rule, swap, end of the copy-back, counter updates). Only the bounds of
+  section 2.4 are used, and accesses inside them are open. The tables unit
+  test checks the edges of retirement and swap at the ports of the tables
+  (section 4.1).
 - The drain bound rests on the performance figures, which the specification
   states as targets. A design slower than them can make an open entry look
   certain.
@@ -604,19 +613,30 @@ The following is not checked:
 - The copy-back bound while a header-only packet is accepted, which the
   specification does not give. The model applies the bound of section 7.4
   as if every packet had a payload beat.
-- A command or table write on the edge at which busy clears. That edge lies
-  inside the copy-back window and cannot be placed from the stimulus, so
-  fdw_apb_rules sends commands every other cycle across the window and the
-  model accepts either answer inside it.
-- A re-base on the edge of a lookup that retires the commit. The model
-  follows the rule on the state before the edge (the re-base is accepted and
-  the retirement taken back), but no test places one there.
-- The edge of an idle retirement at the arm. The model expects it from the
-  edge after the arm (section 7.4) within its idle window, and fdw_idle_arm
-  shows only that busy and the done cause agree.
-- Which copy an active read spanning a swap returns. The model allows either
-  copy inside the swap window, so fdw_read_swap checks the data against the
-  two copies and not against the edge of the RAM read.
+- A command or table write on the edge at which STATUS.busy clears, at the
+  ports. That edge lies inside the copy-back window and cannot be placed
+  from the stimulus, so fdw_apb_rules sends commands every other cycle
+  across the window and the model accepts either answer inside it. The
+  tables unit test (section 4.1) checks that the tables refuse a command and
+  a table write on the edge at which their own busy clears, which is one
+  edge earlier. The refusal on the later edge is made by the control unit
+  and is checked only by the assertions of its bound checker, in a run that
+  happens to reach that edge.
+- A re-base on the edge of a lookup that retires the commit, at the ports.
+  The model follows the rule on the state before the edge (the re-base is
+  accepted and the retirement taken back), but no top-level test places one
+  there. The tables unit test checks it (section 4.1, case
+  rebase_meets_retirement).
+- The exact edge of an idle retirement at the arm, at the ports.
+  fdw_idle_arm checks with STATUS reads that it falls within four edges
+  after the arm (the idle window of section 2.4), and that busy and the done
+  cause agree. The tables unit test checks that it falls on the edge after
+  the arm (case idle_meets_lookup).
+- Which copy an active read spanning a swap returns. fdw_read_swap reaches
+  such reads, but the model allows either copy inside the swap window, so
+  the data is checked against the two copies and not against the edge of
+  the RAM read. The tables unit test also accepts either copy for an active
+  read that completes within four edges after a swap.
 - Cycle-level tvalid and tready protocol, which the testbench checks and
   reports as violation lines.
 - Input tready while the output is not surely ready, and in the first four
