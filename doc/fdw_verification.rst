@@ -585,6 +585,7 @@ tail of a stopped packet after the stop                fdw_input_stop, fdw_stop_
 busy seen clear inside the commit window               fdw_stop_commit
 idle count at IDLE before the arm                      fdw_idle_arm
 active read across a swap                              fdw_read_swap
+header before a boundary forgotten by a re-base        fdw_rebase_forget
 =====================================================  ===================
 
 The points of the first table other than the commit offsets are reached by

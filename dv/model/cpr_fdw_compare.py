@@ -514,6 +514,7 @@ def target_clear_race(engine, matched, results):
 
 # Points the stimulus of a test must reach, as the model saw them
 COVER = {
+    "fdw_rebase_forget": ["header before a boundary forgotten by a re-base"],
     "fdw_rebase": ["re-base of an armed commit behind sequence errors",
                    "idle retirement behind sequence errors", "re-base behind H"],
     "fdw_stale": ["idle retirement barred by d(B, H) > 1",
