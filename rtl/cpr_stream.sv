@@ -213,12 +213,14 @@ module cpr_stream
   seq_t                             next_expected  [NUM_STREAMS];
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
   logic           [     WINDOW-1:0] held           [NUM_STREAMS];
+  logic           [     WINDOW-1:0] refused        [NUM_STREAMS];
   stream_t                          flush_stream;
   seq_t                             flush_point;
   seq_t                             gexp;
   logic           [NUM_STREAMS-1:0] past_boundary;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [NUM_STREAMS-1:0] head_held;
+  logic           [NUM_STREAMS-1:0] head_refused;
   logic           [NUM_STREAMS-1:0] below_force;
   logic           [NUM_STREAMS-1:0] head_flush;
   logic                             flush_running;
@@ -265,7 +267,9 @@ module cpr_stream
       .flush_done     (flush_done),
       .next_expected  (next_expected),
       .held           (held),
+      .refused        (refused),
       .head_held      (head_held),
+      .head_refused   (head_refused),
       .below_force    (below_force),
       .head_flush     (head_flush),
       .flush_running  (flush_running),
@@ -329,6 +333,7 @@ module cpr_stream
       .shadow_port    (shadow_port),
       .next_expected  (next_expected),
       .head_held      (head_held),
+      .head_refused   (head_refused),
       .below_force    (below_force),
       .head_flush     (head_flush),
       .expired        (expired),
@@ -356,7 +361,7 @@ module cpr_stream
   logic             [POINTER_BITS-1:0] pointer_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pointer_write         = event_commit && (commit_result == COMMIT_HELD);
+  assign pointer_write         = event_commit && !event_no_slot && (commit_result == COMMIT_HELD);
   assign pointer_write_address = {stream_index_t'(event_stream), window_index_t'(event_seq)};
   assign pointer_read          = event_release && !release_fill;
   assign pointer_read_address  = {stream_index_t'(event_stream), window_index_t'(release_seq)};
@@ -450,9 +455,9 @@ module cpr_stream
   // Commit responses and events
   // ---------------------------------------------------------------------------
   // A commit without a slot was counted as no slot by its input. It moves the
-  // force point when it overruns and counts nothing here, and since it holds
-  // nothing a free position is answered as late. Its pointer write lands on
-  // that free position, which is never read.
+  // force point when it overruns, marks its position refused where it would
+  // be held, and counts nothing here. It holds nothing and writes no slot
+  // pointer, so the input is answered as for a dropped packet.
   logic           commit_done;
   port_t          commit_port;
   commit_result_e commit_answer;

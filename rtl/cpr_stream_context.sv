@@ -42,7 +42,9 @@ module cpr_stream_context
 
     output seq_t                      next_expected[NUM_STREAMS],
     output logic    [     WINDOW-1:0] held         [NUM_STREAMS],
+    output logic    [     WINDOW-1:0] refused      [NUM_STREAMS],
     output logic    [NUM_STREAMS-1:0] head_held,
+    output logic    [NUM_STREAMS-1:0] head_refused,
     output logic    [NUM_STREAMS-1:0] below_force,
     output logic    [NUM_STREAMS-1:0] head_flush,
     output logic                      flush_running,
@@ -79,9 +81,12 @@ module cpr_stream_context
     return 32'(stream) < NUM_STREAMS;
   endfunction
 
-  // Window rules shared by the early check and the commit step
+  // Window rules shared by the early check and the commit step. The taken
+  // bits are the held flags or the refused marks: a refused position is
+  // judged as held, so a later packet for it is a duplicate, and its fill is
+  // never decided.
   function automatic verdict_t judge(input seq_t seq, input seq_t expected,
-                                     input window_t held_bits, input seq_t force_seq,
+                                     input window_t taken_bits, input seq_t force_seq,
                                      input logic flush_here, input seq_t flush_seq,
                                      input logic expiry_valid, input seq_t expiry_limit);
     logic signed [SEQ_BITS-1:0] distance;
@@ -91,7 +96,7 @@ module cpr_stream_context
     verdict_t                   verdict;
     distance = seq_diff(seq, expected);
     in_window = (distance >= 0) && (distance < WINDOW);
-    held_here = in_window && held_bits[window_index(seq)];
+    held_here = in_window && taken_bits[window_index(seq)];
     decided = !held_here && ((expiry_valid && !seq_before(expiry_limit, seq)) || seq_before(
                              seq, force_seq) || (flush_here && seq_before(seq, flush_seq)));
     verdict.late = (distance < 0) || decided;
@@ -112,7 +117,7 @@ module cpr_stream_context
   assign query_verdict = judge(
       query_seq,
       next_expected[query_index],
-      held[query_index],
+      held[query_index] | refused[query_index],
       force_point[query_index],
       flush_running && (flush_stream == query_stream),
       flush_point,
@@ -129,6 +134,7 @@ module cpr_stream_context
   stream_index_t event_index;
   seq_t          event_expected;
   window_t       event_held;
+  window_t       event_taken;
   seq_t          event_force;
   logic          event_flush_here;
   verdict_t      commit_verdict;
@@ -137,6 +143,7 @@ module cpr_stream_context
   assign event_index = stream_index_t'(event_stream);
   assign event_expected = next_expected[event_index];
   assign event_held = held[event_index];
+  assign event_taken = held[event_index] | refused[event_index];
   assign event_force = force_point[event_index];
   assign event_flush_here = flush_running && (flush_stream == event_stream);
   assign expected_plus_one = event_expected + 1'b1;
@@ -144,7 +151,7 @@ module cpr_stream_context
   assign commit_verdict = judge(
       event_seq,
       event_expected,
-      event_held,
+      event_taken,
       event_force,
       event_flush_here,
       flush_point,
@@ -164,10 +171,11 @@ module cpr_stream_context
     end
   end
 
+  // Every head that is not held, refused or decided, leaves as a fill
   assign release_seq  = event_expected;
   assign release_fill = !event_held[window_index(event_expected)];
 
-  // Flush point, one past the highest held position or NE
+  // Flush point, one past the highest held or refused position, or NE
   window_t       rotated_held;
   window_index_t top_offset;
   logic          any_held;
@@ -178,8 +186,8 @@ module cpr_stream_context
   seq_t          new_flush_point;
   logic          new_flush_below;
 
-  assign rotated_held = window_t'({event_held, event_held} >> window_index(event_expected));
-  assign any_held     = |event_held;
+  assign rotated_held = window_t'({event_taken, event_taken} >> window_index(event_expected));
+  assign any_held     = |event_taken;
 
   always_comb begin
     top_offset = '0;
@@ -211,7 +219,7 @@ module cpr_stream_context
     end
   end
 
-  // The held limit is past NE exactly when a position is held, which keeps the
+  // The held limit is past NE exactly when a position is taken, which keeps the
   // adder off the path to flush_running
   assign new_flush_below = !flush_arming && (any_held || (flush_detaching && seq_before(
       event_expected, boundary
@@ -244,20 +252,28 @@ module cpr_stream_context
       if (!rst_n) begin
         next_expected[stream] <= '0;
         held[stream]          <= '0;
+        refused[stream]       <= '0;
         force_point[stream]   <= '0;
         below_force[stream]   <= 1'b0;
       end else if (arm_reset[stream]) begin
         next_expected[stream] <= boundary;
         held[stream]          <= '0;
+        refused[stream]       <= '0;
         force_point[stream]   <= boundary;
         below_force[stream]   <= 1'b0;
       end else if (hit && event_release) begin
-        next_expected[stream]                      <= expected_plus_one;
-        held[stream][window_index(event_expected)] <= 1'b0;
-        below_force[stream]                        <= seq_before(expected_plus_one, event_force);
+        next_expected[stream]                         <= expected_plus_one;
+        held[stream][window_index(event_expected)]    <= 1'b0;
+        refused[stream][window_index(event_expected)] <= 1'b0;
+        below_force[stream]                           <= seq_before(expected_plus_one, event_force);
       end else if (hit && event_commit) begin
+        // A packet refused a slot whose row would be held marks its position
+        // refused: it arrived, so the position leaves at once as a fill
         if ((commit_result == COMMIT_HELD) && !event_no_slot) begin
           held[stream][window_index(event_seq)] <= 1'b1;
+        end
+        if ((commit_result == COMMIT_HELD) && event_no_slot) begin
+          refused[stream][window_index(event_seq)] <= 1'b1;
         end
         if (commit_result == COMMIT_OVERRUN) begin
           force_point[stream] <= event_seq + 1'b1;
@@ -266,7 +282,8 @@ module cpr_stream_context
       end
     end
 
-    assign head_held[stream]  = held[stream][window_index(next_expected[stream])];
+    assign head_held[stream]    = held[stream][window_index(next_expected[stream])];
+    assign head_refused[stream] = refused[stream][window_index(next_expected[stream])];
     assign head_flush[stream] = flush_running && (flush_stream == stream_t'(stream));
   end
 

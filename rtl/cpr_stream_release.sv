@@ -20,6 +20,7 @@ module cpr_stream_release
 
     input seq_t                   next_expected[NUM_STREAMS],
     input logic [NUM_STREAMS-1:0] head_held,
+    input logic [NUM_STREAMS-1:0] head_refused,
     input logic [NUM_STREAMS-1:0] below_force,
     input logic [NUM_STREAMS-1:0] head_flush,
     input logic [NUM_STREAMS-1:0] expired,
@@ -59,7 +60,7 @@ module cpr_stream_release
     assign head_attached[stream] = use_shadow ? shadow_attached[stream] : active_attached[stream];
     assign head_port[stream] = use_shadow ? shadow_port[stream] : active_port[stream];
     assign head_ready[stream]    = head_attached[stream] && !blocked[stream]
-                                && (head_held[stream] || expired[stream]
+                                && (head_held[stream] || head_refused[stream] || expired[stream]
                                  || below_force[stream] || head_flush[stream]);
   end
 

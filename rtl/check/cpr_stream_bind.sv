@@ -42,6 +42,7 @@ bind cpr_stream cpr_stream_check #(
     .release_seq    (release_seq),
     .next_expected  (next_expected),
     .held           (held),
+    .refused        (refused),
     .force_point    (u_context.force_point),
     .flush_running  (flush_running),
     .flush_stream   (flush_stream),

@@ -47,6 +47,7 @@ module cpr_stream_check
 
     input seq_t                      next_expected [NUM_STREAMS],
     input logic    [     WINDOW-1:0] held          [NUM_STREAMS],
+    input logic    [     WINDOW-1:0] refused       [NUM_STREAMS],
     input seq_t                      force_point   [NUM_STREAMS],
     input logic                      flush_running,
     input stream_t                   flush_stream,
@@ -220,7 +221,7 @@ module cpr_stream_check
 
     assert property (@(posedge clk) disable iff (!rst_n)
         arm_reset[stream]
-        |-> (held[stream] == '0) && !(flush_running && (flush_stream == stream_t'(stream)))
+        |-> (held[stream] == '0) && (refused[stream] == '0) && !(flush_running && (flush_stream == stream_t'(stream)))
             && !((event_commit || event_release) && (event_stream == stream_t'(stream))))
     else $error("stream %0d attached at arm while it holds packets or has an event", stream);
 
@@ -323,6 +324,101 @@ module cpr_stream_check
   else $error("held position outside the window of streams %h", window_fault);
 
   // ---------------------------------------------------------------------------
+  // Refused positions
+  // ---------------------------------------------------------------------------
+  // A packet refused a slot whose row would be held marks its position
+  // refused. The checker keeps the sequence of every mark apart from the
+  // design. A position is never both held and refused, a mark stays in the
+  // window, is set only by such a commit, makes its head leave as a fill, and
+  // is clear after the release of its position.
+  seq_t                   refused_seq      [NUM_STREAMS][WINDOW];
+  logic                   refused_commit;
+  logic [NUM_STREAMS-1:0] overlap_fault;
+  logic [NUM_STREAMS-1:0] refused_window_fault;
+
+  assign refused_commit = event_commit && event_no_slot && (commit_result == COMMIT_HELD);
+
+  always_ff @(posedge clk) begin
+    if (refused_commit) begin
+      refused_seq[event_index][window_index_t'(event_seq)] <= event_seq;
+    end
+  end
+
+  always_comb begin
+    overlap_fault        = '0;
+    refused_window_fault = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      overlap_fault[stream] = |(held[stream] & refused[stream]);
+      for (int index = 0; index < WINDOW; index++) begin
+        if (refused[stream][index] && ((seq_diff(
+                refused_seq[stream][index], next_expected[stream]
+            ) < 0) || (seq_diff(
+                refused_seq[stream][index], next_expected[stream]
+            ) >= WINDOW))) begin
+          refused_window_fault[stream] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) overlap_fault == '0)
+  else $error("positions both held and refused in streams %h", overlap_fault);
+
+  assert property (@(posedge clk) disable iff (!rst_n) refused_window_fault == '0)
+  else $error("refused position outside the window of streams %h", refused_window_fault);
+
+  // A refused head is released as a fill, with no slot read
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_release && refused[event_index][window_index_t'(release_seq)] |-> release_fill)
+  else $error("refused head of stream %0d released as a real packet", event_index);
+
+  // The mark is set by a commit without a slot whose row is held, and by
+  // nothing else. It is cleared by the release of its position and by the arm
+  // that attaches its stream, and by nothing else.
+  logic          [     WINDOW-1:0] refused_before     [NUM_STREAMS];
+  logic          [NUM_STREAMS-1:0] mark_set;
+  logic          [NUM_STREAMS-1:0] mark_released;
+  logic          [NUM_STREAMS-1:0] mark_reset;
+  window_index_t                   mark_index;
+
+  always_ff @(posedge clk) begin
+    refused_before <= refused;
+    mark_index     <= event_release ? window_index_t'(release_seq) : window_index_t'(event_seq);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      mark_reset[stream]    <= arm_reset[stream];
+      mark_set[stream]      <= refused_commit && (event_stream == stream_t'(stream));
+      mark_released[stream] <= event_release && (event_stream == stream_t'(stream));
+    end
+  end
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_refused
+    logic [WINDOW-1:0] expected_marks;
+
+    always_comb begin
+      expected_marks = refused_before[stream];
+      if (mark_set[stream]) begin
+        expected_marks[mark_index] = 1'b1;
+      end
+      if (mark_released[stream]) begin
+        expected_marks[mark_index] = 1'b0;
+      end
+      if (mark_reset[stream]) begin
+        expected_marks = '0;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_before |-> refused[stream] == expected_marks)
+    else $error("stream %0d refused marks %h, expected %h", stream, refused[stream],
+                expected_marks);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_before && mark_released[stream] && !mark_reset[stream]
+        |-> !refused[stream][mark_index] && !held[stream][mark_index])
+    else $error("stream %0d position still marked after its release", stream);
+  end
+
+  // ---------------------------------------------------------------------------
   // Commits without a slot and the force point
   // ---------------------------------------------------------------------------
   // A commit without a slot was counted as no slot at its input. It never
@@ -366,6 +462,13 @@ module cpr_stream_check
       no_slot_step |-> held[no_slot_index] == no_slot_held_before)
   else $error("commit without a slot changed the held positions of stream %0d", no_slot_index);
 
+  // A held commit never meets a refused position: it is a duplicate there
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_commit && (commit_result == COMMIT_HELD)
+      |-> !refused[event_index][window_index_t'(event_seq)]
+          && !held[event_index][window_index_t'(event_seq)])
+  else $error("commit of stream %0d taken as held at a held or refused position", event_index);
+
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_force
     assert property (@(posedge clk) disable iff (!rst_n)
         running_before && force_overrun[stream] |-> force_point[stream] == overrun_target)
@@ -388,6 +491,7 @@ module cpr_stream_check
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_head
     assign head_decided[stream]  = held[stream][window_index_t'(next_expected[stream])]
+                                || refused[stream][window_index_t'(next_expected[stream])]
                                 || (gexp_valid
                                  && !seq_before(
         gexp_minus_lag, next_expected[stream]

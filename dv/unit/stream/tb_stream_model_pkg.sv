@@ -70,6 +70,12 @@ package tb_stream_model_pkg;
     seq_t        next_expected[];
     seq_t        force_point[];
     slot_t       held[longint];
+    // Refused positions (interface specification, section 8.4). A commit
+    // without a slot whose row is held at one bound of the expiry window and
+    // late at the other may or may not have marked its position. Such a
+    // position is kept as maybe refused until an answer tells which.
+    bit          refused[longint];
+    bit          refused_maybe[longint];
     bit          flush_running;
     int          flush_stream;
     seq_t        flush_point;
@@ -97,6 +103,9 @@ package tb_stream_model_pkg;
     int          count_overrun;
     int          no_slot_answers;
     commit_result_e last_no_slot;
+    bit          last_no_slot_marked;
+    int          count_marked;
+    int          count_refused_fill;
     int          count_fill[];
     int          count_real[];
     int          flush_done_expected;
@@ -131,6 +140,8 @@ package tb_stream_model_pkg;
         last_cycle[k]    = -1;
       end
       held.delete();
+      refused.delete();
+      refused_maybe.delete();
       flush_running       = 0;
       flush_stream        = 0;
       flush_point         = '0;
@@ -153,6 +164,9 @@ package tb_stream_model_pkg;
       count_overrun       = 0;
       no_slot_answers     = 0;
       last_no_slot        = COMMIT_HELD;
+      last_no_slot_marked = 0;
+      count_marked        = 0;
+      count_refused_fill  = 0;
       flush_done_expected = 0;
       ambiguous_resolved  = 0;
       fill_cycle.delete();
@@ -291,6 +305,21 @@ package tb_stream_model_pkg;
       return held.exists(held_key(stream, seq));
     endfunction
 
+    function bit is_refused(int stream, seq_t seq);
+      return refused.exists(held_key(stream, seq));
+    endfunction
+
+    function bit is_maybe(int stream, seq_t seq);
+      return refused_maybe.exists(held_key(stream, seq));
+    endfunction
+
+    // Held or refused: a packet for such a position is a duplicate, and its
+    // fill is never decided. A maybe refused position counts as refused when
+    // as_refused is set.
+    function bit is_taken(int stream, seq_t seq, bit as_refused);
+      return is_held(stream, seq) || is_refused(stream, seq) || (as_refused && is_maybe(stream, seq));
+    endfunction
+
     function bit forced(int stream, seq_t seq);
       if (serial(seq, force_point[stream]) < 0) begin
         return 1;
@@ -301,16 +330,18 @@ package tb_stream_model_pkg;
       return 0;
     endfunction
 
-    function commit_result_e classify(int stream, seq_t seq, bit expired);
+    function commit_result_e classify(int stream, seq_t seq, bit expired, bit as_refused = 0);
       longint signed distance;
       bit            decided;
+      bit            taken;
       distance = serial(seq, next_expected[stream]);
-      decided  = !is_held(stream, seq) && (expired || forced(stream, seq));
+      taken    = (distance >= 0) && (distance < window) && is_taken(stream, seq, as_refused);
+      decided  = !taken && (expired || forced(stream, seq));
       if ((distance < 0) || decided) begin
         return COMMIT_LATE;
       end
       if (distance < window) begin
-        return is_held(stream, seq) ? COMMIT_DUPLICATE : COMMIT_HELD;
+        return taken ? COMMIT_DUPLICATE : COMMIT_HELD;
       end
       return COMMIT_OVERRUN;
     endfunction
@@ -327,6 +358,9 @@ package tb_stream_model_pkg;
         without = with_expiry;
       end else if (state == EXPIRY_NO) begin
         with_expiry = without;
+      end
+      if (is_maybe(stream, seq) && (classify(stream, seq, 0, 1) != without)) begin
+        return 3;
       end
       if (without != with_expiry) begin
         return 3;
@@ -389,8 +423,9 @@ package tb_stream_model_pkg;
     endfunction
 
     // A commit without a slot is classified by the same rules but holds
-    // nothing, so a free position in the window is answered late. It counts
-    // in none of the stream's counters, and its overrun moves F.
+    // nothing. Where its row is held it marks its position refused (section
+    // 8.4), and it is answered as a dropped packet, late. It counts in none
+    // of the stream's counters, and its overrun moves F.
     function commit_result_e slotless_answer(commit_result_e result);
       return (result == COMMIT_HELD) ? COMMIT_LATE : result;
     endfunction
@@ -399,8 +434,15 @@ package tb_stream_model_pkg;
       expiry_e        state;
       commit_result_e without;
       commit_result_e with_expiry;
+      commit_result_e assumed;
+      commit_result_e answer_without;
+      commit_result_e answer_with;
+      commit_result_e answer_assumed;
+      bit             maybe;
       int             stream;
+      longint         key;
       stream      = item.stream;
+      key         = held_key(stream, item.seq);
       state       = expiry(item.seq, item.cycle);
       without     = classify(stream, item.seq, 0);
       with_expiry = classify(stream, item.seq, 1);
@@ -409,34 +451,69 @@ package tb_stream_model_pkg;
       end else if (state == EXPIRY_NO) begin
         with_expiry = without;
       end
+      // A maybe refused position: refused gives the duplicate row
+      maybe   = is_maybe(stream, item.seq);
+      assumed = maybe ? classify(stream, item.seq, 0, 1) : without;
       if (item.stale) begin
         without     = COMMIT_LATE;
         with_expiry = COMMIT_LATE;
+        assumed     = COMMIT_LATE;
       end
+      answer_without = without;
+      answer_with    = with_expiry;
+      answer_assumed = assumed;
       if (item.no_slot) begin
-        without     = slotless_answer(without);
-        with_expiry = slotless_answer(with_expiry);
+        answer_without = slotless_answer(without);
+        answer_with    = slotless_answer(with_expiry);
+        answer_assumed = slotless_answer(assumed);
       end
-      if ((item.result != without) && (item.result != with_expiry)) begin
-        fail($sformatf("cycle %0d commit stream %0d seq %0h: got %s, expected %s%s",
-                       item.cycle, stream, item.seq, item.result.name(), without.name(),
-                       (without != with_expiry) ? $sformatf(" or %s", with_expiry.name()) : ""));
+      if ((item.result != answer_without) && (item.result != answer_with)
+          && (item.result != answer_assumed)) begin
+        fail($sformatf("cycle %0d commit stream %0d seq %0h: got %s, expected %s%s%s",
+                       item.cycle, stream, item.seq, item.result.name(), answer_without.name(),
+                       (answer_without != answer_with) ? $sformatf(" or %s", answer_with.name())
+                                                       : "",
+                       (answer_assumed != answer_without)
+                           ? $sformatf(" or %s", answer_assumed.name()) : ""));
         return;
       end
-      if ((without != with_expiry) && (item.result == with_expiry)) begin
+      // Resolve a maybe refused position from the answer
+      if (maybe && (assumed != without) && (assumed != with_expiry)) begin
+        if (item.result == answer_assumed) begin
+          refused[key] = 1;
+          refused_maybe.delete(key);
+          without     = assumed;
+          with_expiry = assumed;
+        end else begin
+          refused_maybe.delete(key);
+          note_expired(item.seq);
+        end
+      end
+      if ((without != with_expiry) && (item.result == answer_with)
+          && (item.result != answer_without)) begin
         note_expired(item.seq);
       end
       if (item.no_slot) begin
         no_slot_answers++;
-        last_no_slot = item.result;
+        last_no_slot        = item.result;
+        last_no_slot_marked = 0;
         if (item.result == COMMIT_OVERRUN) begin
           force_point[stream] = item.seq + 1'b1;
+        end else if ((without == COMMIT_HELD) && (with_expiry == COMMIT_HELD)) begin
+          refused[key]        = 1;
+          last_no_slot_marked = 1;
+          count_marked++;
+        end else if ((without == COMMIT_HELD) || (with_expiry == COMMIT_HELD)) begin
+          // Held if the position had not expired yet, late if it had
+          refused_maybe[key]  = 1;
+          last_no_slot_marked = 1;
+          count_marked++;
         end
         return;
       end
       case (item.result)
         COMMIT_HELD: begin
-          held[held_key(stream, item.seq)] = item.slot;
+          held[key] = item.slot;
           count_held++;
         end
         COMMIT_LATE:      count_late++;
@@ -476,6 +553,20 @@ package tb_stream_model_pkg;
         end
         held.delete(held_key(stream, head));
         count_real[stream]++;
+      end else if (is_refused(stream, head) || is_maybe(stream, head)) begin
+        // A refused head leaves at once as a fill, with no wait for T. A
+        // maybe refused head is a fill either way.
+        if (!item.fill) begin
+          fail($sformatf("cycle %0d release stream %0d seq %0h: packet for a refused position",
+                         item.cycle, stream, head));
+        end
+        if (is_refused(stream, head)) begin
+          count_refused_fill++;
+        end
+        refused.delete(held_key(stream, head));
+        refused_maybe.delete(held_key(stream, head));
+        count_fill[stream]++;
+        fill_cycle[held_key(stream, head)] = item.cycle;
       end else begin
         state = expiry(head, item.cycle);
         if (!item.fill) begin
@@ -515,6 +606,21 @@ package tb_stream_model_pkg;
       end
     endfunction
 
+    function seq_t flush_limit(int stream, bit as_refused);
+      seq_t point;
+      point = next_expected[stream];
+      for (int offset = 0; offset < window; offset++) begin
+        if (is_taken(stream, next_expected[stream] + seq_t'(offset), as_refused)) begin
+          point = next_expected[stream] + seq_t'(offset) + 1'b1;
+        end
+      end
+      if (armed && active[stream].attached && !shadow[stream].attached
+          && (serial(point, boundary) < 0)) begin
+        point = boundary;
+      end
+      return point;
+    endfunction
+
     function void apply_flush(stream_event item);
       bit   refuse;
       int   stream;
@@ -532,19 +638,20 @@ package tb_stream_model_pkg;
       if (refuse) begin
         return;
       end
-      point = next_expected[stream];
-      for (int offset = 0; offset < window; offset++) begin
-        if (is_held(stream, next_expected[stream] + seq_t'(offset))) begin
-          point = next_expected[stream] + seq_t'(offset) + 1'b1;
-        end
-      end
-      if (armed && active[stream].attached && !shadow[stream].attached
-          && (serial(point, boundary) < 0)) begin
-        point = boundary;
-      end
+      // P counts refused positions as it counts held ones. A maybe refused
+      // position is resolved by the answer.
+      point = flush_limit(stream, 0);
       if (item.answer_point != point) begin
-        fail($sformatf("cycle %0d flush stream %0d: point %0h, expected %0h", item.cycle, stream,
-                       item.answer_point, point));
+        seq_t assumed;
+        assumed = flush_limit(stream, 1);
+        if (item.answer_point != assumed) begin
+          fail($sformatf("cycle %0d flush stream %0d: point %0h, expected %0h", item.cycle,
+                         stream, item.answer_point, point));
+        end
+        // The top position below P is then refused
+        point = item.answer_point;
+        refused[held_key(stream, point - 1'b1)] = 1;
+        refused_maybe.delete(held_key(stream, point - 1'b1));
       end
       last_flush_point = point;
       if (point == next_expected[stream]) begin
@@ -568,6 +675,17 @@ package tb_stream_model_pkg;
             if (int'(key >> 32) == k) begin
               fail($sformatf("arm at cycle %0d: stream %0d still holds %0h", item.cycle, k,
                              seq_t'(key)));
+            end
+          end
+          foreach (refused[key]) begin
+            if (int'(key >> 32) == k) begin
+              fail($sformatf("arm at cycle %0d: stream %0d still has %0h refused", item.cycle, k,
+                             seq_t'(key)));
+            end
+          end
+          foreach (refused_maybe[key]) begin
+            if (int'(key >> 32) == k) begin
+              refused_maybe.delete(key);
             end
           end
           if (flush_running && (flush_stream == k)) begin

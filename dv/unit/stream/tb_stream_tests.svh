@@ -1300,8 +1300,9 @@
 
   // The release of the head and a commit without a slot one past the window.
   // Taken first, the commit overruns and F passes its position, so the fill
-  // leaves at once. Taken second, the position is in the window and stays a
-  // hole until its timeout. The window is fed by the input before the
+  // leaves at once. Taken second, the position is in the window and is marked
+  // refused, so it too leaves at once as a fill, with no wait for a timeout
+  // (it never becomes due here). The window is fed by the input before the
   // committing one, so that input wins a meeting in the same cycle except
   // for input 0.
   task automatic test_no_slot_meets_release(int port, int offset, ref int outcomes[string]);
@@ -1339,9 +1340,13 @@
                        model.next_expected[STREAM]));
       end
     end else if (model.last_no_slot == COMMIT_LATE) begin
-      if (model.next_expected[STREAM] != base + 32'(WINDOW)) begin
-        fail($sformatf("head at %0h, the free position should wait for its timeout",
+      expect_marked(1'b1, "commit without a slot taken after the release");
+      if (model.next_expected[STREAM] != base + 32'(WINDOW + 1)) begin
+        fail($sformatf("head at %0h, the refused position should have left as a fill",
                        model.next_expected[STREAM]));
+      end
+      if (model.count_refused_fill != 1) begin
+        fail("refused position not released as a fill");
       end
     end else begin
       fail($sformatf("answered %s", model.last_no_slot.name()));
@@ -1382,9 +1387,10 @@
 
   // A flush step near a commit without a slot. The stream waits at a hole at
   // base with the rest of its window held, so P is base + W. The commit one
-  // past the window overruns on either side of the step, and the commit for
-  // the hole is free before the step and late after it, counted either way
-  // only as no slot.
+  // past the window overruns on either side of the step. The commit for the
+  // hole is free before the step, where it marks the head refused and the
+  // head leaves at once as a fill, and late after it, where the flush fills
+  // it. It is counted either way only as no slot.
   task automatic test_no_slot_meets_flush(bit overrun, int offset);
     localparam int STREAM = 26;
     localparam int OUTPUT = 2;
@@ -1439,6 +1445,12 @@
       expect_stream(STREAM, WINDOW - 1, 2);
     end else begin
       expect_no_slot(COMMIT_LATE, "commit for the hole");
+      if ((offset < 0) && !model.last_no_slot_marked) begin
+        fail("commit for the hole before the flush step not marked refused");
+      end
+      if ((offset > 0) && model.last_no_slot_marked) begin
+        fail("commit for the hole after the flush step marked refused");
+      end
       if (model.next_expected[STREAM] != base + 32'(WINDOW)) begin
         fail($sformatf("head at %0h, the flush should stop at P", model.next_expected[STREAM]));
       end
@@ -1515,6 +1527,595 @@
     end_test();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Refused positions (interface specification, section 8.4)
+  // ---------------------------------------------------------------------------
+  // A packet refused a slot whose row would be held marks its position
+  // refused. The position leaves at once as a fill when it is the head, a
+  // later packet for it is a duplicate, and the mark meets releases, the
+  // force point, flush steps and arms as listed in section 8.4. The watch
+  // below counts the cycles in which two requests of the watched stream wait
+  // together: a commit with a slot beside one without (commit meets), and a
+  // commit with a slot beside a release (duplicate meets release).
+  int   seen_commit_meets;
+  int   seen_duplicate_release_meets;
+  logic watch_slotted[NUM_PORTS];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_watch_slotted
+    assign watch_slotted[port] = commit_bus[port].valid && !commit_bus[port].no_slot
+                              && (int'(commit_bus[port].stream) == watch_stream);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (watch_stream >= 0)) begin
+      bit slotless;
+      bit slotted;
+      bit releasing;
+      slotless  = 1'b0;
+      slotted   = 1'b0;
+      releasing = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        slotless  |= watch_slotless[port];
+        slotted   |= watch_slotted[port];
+        releasing |= watch_release[port];
+      end
+      seen_commit_meets            += int'(slotless && slotted);
+      seen_duplicate_release_meets += int'(slotted && releasing);
+    end
+  end
+
+  task automatic no_slot_now(int port, int stream, seq_t seq, output int result);
+    longint start;
+    queue_no_slot_commit(port, stream, seq, 0);
+    start = cycle;
+    while (((commit_queue[port].size() > 0) || commit_busy[port] || (commit_wait[port].size() > 0))
+           && (cycle - start < 100)) begin
+      @(negedge clk);
+    end
+    wait_cycles(2);
+    result = last_result(port);
+  endtask
+
+  task automatic expect_marked(bit expected, string what);
+    if (model.last_no_slot_marked != expected) begin
+      fail($sformatf("%s: position %s refused", what, expected ? "not marked" : "marked"));
+    end
+  endtask
+
+  task automatic expect_early(int stream, seq_t seq, bit late_expected, bit duplicate_expected,
+                              string what);
+    bit late;
+    bit duplicate;
+    early_probe(stream, seq, late, duplicate);
+    early_idle();
+    if ((late != late_expected) || (duplicate != duplicate_expected)) begin
+      fail($sformatf("early check of %s: late %0d duplicate %0d, expected %0d %0d", what, late,
+                     duplicate, late_expected, duplicate_expected));
+    end
+  endtask
+
+  // A refused head leaves at once as a fill with T = 1,000 ticks, a refused
+  // position behind a hole waits for the hole only, and a later packet for it
+  // is a duplicate at the early check and at commit, and late after release.
+  task automatic test_refused_head();
+    localparam int STREAM = 10;
+    localparam int OUTPUT = 1;
+    int     result;
+    longint marked;
+    seq_t   base;
+    base = 32'h7000;
+    start_test("refused_head", 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base);
+    for (int offset = 1; offset <= 3; offset++) begin
+      queue_commit(offset, STREAM, base + 32'(offset), 0);
+    end
+    wait_idle(1000);
+    if (model.next_expected[STREAM] != base) begin
+      fail("head did not wait at its hole");
+    end
+    marked = cycle;
+    no_slot_now(0, STREAM, base, result);
+    expect_marked(1'b1, "packet without a slot at the head");
+    expect_result(result, COMMIT_LATE, "packet without a slot at the head");
+    wait_head(STREAM, base + 32'd4, 400);
+    $display("[%0d] %s: refused head and three held packets left %0d cycles after the mark",
+             cycle, test_name, cycle - marked);
+    if (cycle - marked > 200) begin
+      fail("refused head waited");
+    end
+    // A refused position behind a hole: the head waits for the hole only
+    no_slot_now(1, STREAM, base + 32'd5, result);
+    expect_marked(1'b1, "packet without a slot behind a hole");
+    wait_cycles(20);
+    if (model.next_expected[STREAM] != base + 32'd4) begin
+      fail("head passed the hole at 7004");
+    end
+    expect_early(STREAM, base + 32'd5, 1'b0, 1'b1, "refused 7005");
+    expect_early(STREAM, base + 32'd4, 1'b0, 1'b0, "hole 7004");
+    commit_now(2, STREAM, base + 32'd5, result);
+    expect_result(result, COMMIT_DUPLICATE, "7005 with a slot after its mark");
+    no_slot_now(3, STREAM, base + 32'd5, result);
+    expect_result(result, COMMIT_DUPLICATE, "7005 without a slot after its mark");
+    expect_marked(1'b0, "second packet without a slot for 7005");
+    commit_now(0, STREAM, base + 32'd4, result);
+    expect_result(result, COMMIT_HELD, "hole 7004 filled by its packet");
+    wait_head(STREAM, base + 32'd6, 200);
+    commit_now(1, STREAM, base + 32'd5, result);
+    expect_result(result, COMMIT_LATE, "7005 after the release of its fill");
+    wait_idle(1000);
+    expect_stream(STREAM, 4, 2);
+    if (model.count_refused_fill != 2) begin
+      fail($sformatf("%0d refused fills, expected 2", model.count_refused_fill));
+    end
+    expect_counts(1, 1, 0);
+    end_test();
+  endtask
+
+  // A duplicate of a refused head near the release of its fill. Taken first
+  // the duplicate is counted as one, taken second it is late.
+  task automatic test_duplicate_meets_refused_release(int port, int offset,
+                                                       ref int outcomes[string]);
+    localparam int STREAM = 12;
+    localparam int OUTPUT = 2;
+    int    result;
+    seq_t  base;
+    string name;
+    base = 32'h7400;
+    name = $sformatf("duplicate_meets_refused_release_input%0d_%s%0d", port,
+                     (offset < 0) ? "m" : "p", (offset < 0) ? -offset : offset);
+    start_test(name, 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base);
+    egress_enable[OUTPUT] = 1'b0;
+    no_slot_now((port + 1) % NUM_PORTS, STREAM, base, result);
+    expect_marked(1'b1, "packet without a slot at the head");
+    wait_cycles(10);
+    watch_stream                 = STREAM;
+    seen_duplicate_release_meets = 0;
+    fork
+      begin
+        wait_cycles(3 + offset);
+        egress_enable[OUTPUT] = 1'b1;
+      end
+      begin
+        wait_cycles(3);
+        queue_commit(port, STREAM, base, 0);
+      end
+    join
+    wait_idle(1000);
+    watch_stream = -1;
+    if (model.next_expected[STREAM] != base + 1'b1) begin
+      fail("refused head did not leave");
+    end
+    if (seen_duplicate_release_meets > 0) begin
+      string key;
+      key = (model.count_duplicate == 1) ? "duplicate" : "late";
+      outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+    end
+    $display("[%0d] %s: %0d duplicate, %0d late, %0d cycles waiting beside the release", cycle,
+             test_name, model.count_duplicate, model.count_late, seen_duplicate_release_meets);
+    if (model.count_duplicate + model.count_late != 1) begin
+      fail("the second packet was not counted once");
+    end
+    expect_stream(STREAM, 0, 1);
+    end_test();
+  endtask
+
+  task automatic test_duplicate_release_sweep();
+    int outcomes[string];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        test_duplicate_meets_refused_release(port, offset, outcomes);
+      end
+    end
+    start_test("duplicate_meets_refused_release_orders", 2, 4);
+    $display("[%0d] %s: duplicate first %0d, release first %0d", cycle, test_name,
+             outcomes.exists("duplicate") ? outcomes["duplicate"] : 0,
+             outcomes.exists("late") ? outcomes["late"] : 0);
+    if (!outcomes.exists("duplicate") || !outcomes.exists("late")) begin
+      fail("a duplicate and the release of its refused head were not taken in both orders");
+    end
+    end_test();
+  endtask
+
+  // A packet without a slot at base + 5 and an overrun at base + W + 2 from
+  // two inputs, offset cycles apart, with the output stopped. Marked first,
+  // the position is refused and below F. Taken after the overrun it is below
+  // F and late, and sets no mark. Either way it leaves as a fill, and a later
+  // packet for it is a duplicate after a mark and late otherwise.
+  task automatic test_refused_meets_force(int offset, int slotless_port, int overrun_port,
+                                         ref int outcomes[string]);
+    localparam int STREAM = 14;
+    localparam int OUTPUT = 3;
+    int    result;
+    seq_t  base;
+    string timing;
+    base = 32'h7800;
+    if (offset == 0) begin
+      timing = "same";
+    end else if (offset < 0) begin
+      timing = $sformatf("overrun_before%0d", -offset);
+    end else begin
+      timing = $sformatf("overrun_after%0d", offset);
+    end
+    start_test($sformatf("refused_meets_force_%s_inputs%0d%0d", timing, slotless_port,
+                         overrun_port), 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base);
+    egress_enable[OUTPUT] = 1'b0;
+    for (int index = 1; index <= 3; index++) begin
+      queue_commit(index % NUM_PORTS, STREAM, base + 32'(index), 0);
+    end
+    wait_idle(1000);
+    watch_stream      = STREAM;
+    seen_commit_meets = 0;
+    fork
+      begin
+        wait_cycles(3 + offset);
+        queue_commit(overrun_port, STREAM, base + 32'(WINDOW + 2), 0);
+      end
+      begin
+        wait_cycles(3);
+        queue_no_slot_commit(slotless_port, STREAM, base + 32'd5, 0);
+      end
+    join
+    wait_idle(1000);
+    watch_stream = -1;
+    if (model.count_overrun != 1) begin
+      fail("overrun not counted");
+    end
+    if (model.force_point[STREAM] != base + 32'(WINDOW + 3)) begin
+      fail("force point not moved by the overrun");
+    end
+    if (seen_commit_meets > 0) begin
+      string key;
+      key = model.last_no_slot_marked ? "marked" : "late";
+      outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+    end
+    $display("[%0d] %s: %s, %0d cycles waiting together", cycle, test_name,
+             model.last_no_slot_marked ? "marked" : "late", seen_commit_meets);
+    if (offset <= -1 && model.last_no_slot_marked) begin
+      fail("packet without a slot marked after the overrun moved F past it");
+    end
+    if (offset >= 1 && !model.last_no_slot_marked) begin
+      fail("packet without a slot not marked before the overrun");
+    end
+    // A later packet: duplicate after the mark, late below F otherwise
+    commit_now((overrun_port + 1) % NUM_PORTS, STREAM, base + 32'd5, result);
+    expect_result(result, model.last_no_slot_marked ? COMMIT_DUPLICATE : COMMIT_LATE,
+                  "later packet for base + 5");
+    @(negedge clk);
+    egress_enable[OUTPUT] = 1'b1;
+    wait_head(STREAM, base + 32'(WINDOW + 3), 1000);
+    wait_idle(1000);
+    expect_stream(STREAM, 3, WINDOW);
+    expect_counts(model.last_no_slot_marked ? 0 : 1, model.last_no_slot_marked ? 1 : 0, 1);
+    end_test();
+  endtask
+
+  task automatic test_refused_force_sweep();
+    int outcomes[string];
+    for (int offset = -2; offset <= 2; offset++) begin
+      test_refused_meets_force(offset, 1, 2, outcomes);
+    end
+    // The same cycle from every pair of inputs, so that the round-robin
+    // order takes each commit first
+    for (int slotless_port = 0; slotless_port < NUM_PORTS; slotless_port++) begin
+      for (int overrun_port = 0; overrun_port < NUM_PORTS; overrun_port++) begin
+        if (overrun_port != slotless_port) begin
+          test_refused_meets_force(0, slotless_port, overrun_port, outcomes);
+        end
+      end
+    end
+    start_test("refused_meets_force_orders", 2, 4);
+    $display("[%0d] %s: marked first %0d, overrun first %0d", cycle, test_name,
+             outcomes.exists("marked") ? outcomes["marked"] : 0,
+             outcomes.exists("late") ? outcomes["late"] : 0);
+    if (!outcomes.exists("marked") || !outcomes.exists("late")) begin
+      fail("a commit without a slot and an overrun were not taken in both orders");
+    end
+    end_test();
+  endtask
+
+  // A mark above every held position near a flush step. The stream waits at
+  // a hole at base with base + 1 to base + 3 held. Marked before the step,
+  // base + 5 counts towards P = base + 6. Taken after the step with P =
+  // base + 4, it is above P, so it is still marked and leaves as a fill. The
+  // hole at base + 4 is below P only in the first order, so the flush ends at
+  // base + 6 or base + 4 and the head then waits at base + 4 for its packet.
+  task automatic test_refused_meets_flush(int offset);
+    localparam int STREAM = 16;
+    localparam int OUTPUT = 0;
+    int    result;
+    bit    refused;
+    seq_t  base;
+    seq_t  point;
+    string timing;
+    base = 32'h7C00;
+    if (offset == 0) begin
+      timing = "same";
+    end else if (offset < 0) begin
+      timing = $sformatf("commit_before%0d", -offset);
+    end else begin
+      timing = $sformatf("commit_after%0d", offset);
+    end
+    start_test({"refused_meets_flush_", timing}, 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base);
+    for (int index = 1; index <= 3; index++) begin
+      queue_commit(index % NUM_PORTS, STREAM, base + 32'(index), 0);
+    end
+    wait_idle(1000);
+    watch_stream     = STREAM;
+    seen_flush_meets = 0;
+    fork
+      flush_command(STREAM, refused);
+      begin
+        wait_cycles(2 + offset);
+        queue_no_slot_commit((offset + 4) % NUM_PORTS, STREAM, base + 32'd5, 0);
+      end
+    join
+    wait_idle(1000);
+    wait_cycles(50);
+    wait_idle(1000);
+    watch_stream = -1;
+    if (refused) begin
+      fail("flush refused");
+    end
+    if (model.flush_running) begin
+      fail("flush still running");
+    end
+    point = model.last_flush_point;
+    $display("[%0d] %s: flush point %0h, %0d cycles waiting beside the flush step", cycle,
+             test_name, point, seen_flush_meets);
+    total_flush_meets += seen_flush_meets;
+    expect_marked(1'b1, "packet without a slot above the held positions");
+    if ((point != base + 32'd6) && (point != base + 32'd4)) begin
+      fail($sformatf("flush point %0h", point));
+    end
+    if ((offset < 0) && (point != base + 32'd6)) begin
+      fail("mark set before the flush step not counted towards P");
+    end
+    if ((offset > 0) && (point != base + 32'd4)) begin
+      fail("mark set after the flush step counted towards P");
+    end
+    if (point == base + 32'd6) begin
+      if (model.next_expected[STREAM] != base + 32'd6) begin
+        fail($sformatf("head at %0h, expected the flush point", model.next_expected[STREAM]));
+      end
+      expect_stream(STREAM, 3, 3);
+    end else begin
+      if (model.next_expected[STREAM] != base + 32'd4) begin
+        fail($sformatf("head at %0h, expected the hole at base + 4",
+                       model.next_expected[STREAM]));
+      end
+      commit_now(1, STREAM, base + 32'd4, result);
+      expect_result(result, COMMIT_HELD, "base + 4 above the flush point");
+      wait_head(STREAM, base + 32'd6, 200);
+      wait_idle(1000);
+      expect_stream(STREAM, 4, 2);
+    end
+    if (pulses_flush_done != 1) begin
+      fail($sformatf("%0d flush done pulses", pulses_flush_done));
+    end
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // A stream moving from output 1 to output 2 at B = base + 4. A packet
+  // without a slot at base + 2, below B, is marked near the arm, and one at
+  // base + 6, at or past B, after it. Each fill leaves by the route and epoch
+  // of its own sequence, which the model checks at every release.
+  task automatic test_refused_meets_move(int offset);
+    localparam int STREAM = 18;
+    int    result;
+    seq_t  base;
+    seq_t  armed_boundary;
+    string timing;
+    base = 32'h8000;
+    if (offset == 0) begin
+      timing = "same";
+    end else if (offset < 0) begin
+      timing = $sformatf("arm_before%0d", -offset);
+    end else begin
+      timing = $sformatf("arm_after%0d", offset);
+    end
+    start_test({"refused_meets_move_", timing}, 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, 1);
+    commit_routes(base - 32'd16);
+    for (int index = -16; index < 0; index++) begin
+      queue_commit((index + 16) % NUM_PORTS, STREAM, base + 32'(index), 0);
+    end
+    wait_head(STREAM, base, 1000);
+    wait_idle(1000);
+    egress_enable[1]      = 1'b0;
+    egress_enable[2]      = 1'b0;
+    shadow_record[STREAM] = make_route(STREAM, 2);
+    watch_stream          = STREAM;
+    seen_arm_meets        = 0;
+    fork
+      begin
+        wait_cycles(2 + offset);
+        arm_commit(base + 32'd4, armed_boundary);
+      end
+      begin
+        wait_cycles(2);
+        queue_no_slot_commit(1, STREAM, base + 32'd2, 0);
+      end
+    join
+    wait_idle(1000);
+    watch_stream = -1;
+    total_arm_meets += seen_arm_meets;
+    if (armed_boundary != base + 32'd4) begin
+      fail($sformatf("armed at %0h", armed_boundary));
+    end
+    expect_marked(1'b1, "packet without a slot below B");
+    no_slot_now(2, STREAM, base + 32'd6, result);
+    expect_marked(1'b1, "packet without a slot past B");
+    for (int index = 0; index <= 7; index++) begin
+      if ((index != 2) && (index != 6)) begin
+        queue_commit(index % NUM_PORTS, STREAM, base + 32'(index), 0);
+      end
+    end
+    wait_idle(1000);
+    @(negedge clk);
+    egress_enable[1] = 1'b1;
+    wait_head(STREAM, base + 32'd4, 1000);
+    egress_enable[2] = 1'b1;
+    wait_head(STREAM, base + 32'd8, 1000);
+    retire_commit(2000);
+    wait_idle(1000);
+    $display("[%0d] %s: %0d cycles waiting beside the arm pulse", cycle, test_name,
+             seen_arm_meets);
+    expect_stream(STREAM, 16 + 6, 2);
+    if (model.count_refused_fill != 2) begin
+      fail($sformatf("%0d refused fills, expected 2", model.count_refused_fill));
+    end
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // A stream detaching at B = base + 4 with a mark below B near the arm. The
+  // mark leaves as a fill before the commit retires. A packet without a slot
+  // at or past B cannot reach the stream, because its lookup reads the shadow
+  // copy; committed anyway with the old epoch it is late and sets no mark.
+  // The stream is then attached again at a later boundary and starts with no
+  // mark, which the model and the checker assert at the arm.
+  task automatic test_refused_detach(int offset);
+    localparam int STREAM = 20;
+    localparam int OUTPUT = 1;
+    int    result;
+    seq_t  base;
+    seq_t  armed_boundary;
+    string timing;
+    base = 32'h8400;
+    if (offset == 0) begin
+      timing = "same";
+    end else if (offset < 0) begin
+      timing = $sformatf("arm_before%0d", -offset);
+    end else begin
+      timing = $sformatf("arm_after%0d", offset);
+    end
+    start_test({"refused_detach_", timing}, 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base);
+    egress_enable[OUTPUT] = 1'b0;
+    queue_commit(0, STREAM, base, 0);
+    queue_commit(1, STREAM, base + 32'd1, 0);
+    wait_idle(1000);
+    shadow_record[STREAM] = '0;
+    watch_stream          = STREAM;
+    seen_arm_meets        = 0;
+    fork
+      begin
+        wait_cycles(2 + offset);
+        arm_commit(base + 32'd4, armed_boundary);
+      end
+      begin
+        wait_cycles(2);
+        queue_no_slot_commit(2, STREAM, base + 32'd3, 0);
+      end
+    join
+    wait_idle(1000);
+    watch_stream = -1;
+    total_arm_meets += seen_arm_meets;
+    expect_marked(1'b1, "packet without a slot below B");
+    begin
+      commit_item_t item;
+      item.stream     = STREAM;
+      item.seq        = base + 32'd5;
+      item.not_before = 0;
+      item.stale      = 1'b1;
+      item.no_slot    = 1'b1;
+      commit_queue[3].push_back(item);
+    end
+    wait_idle(1000);
+    expect_result(last_result(3), COMMIT_LATE, "commit without a slot past B, another epoch");
+    expect_marked(1'b0, "commit without a slot past B, another epoch");
+    @(negedge clk);
+    egress_enable[OUTPUT] = 1'b1;
+    wait_cycles(50);
+    if (model.next_expected[STREAM] != base + 32'd2) begin
+      fail("detaching head passed its hole at base + 2");
+    end
+    commit_now(0, STREAM, base + 32'd2, result);
+    expect_result(result, COMMIT_HELD, "base + 2");
+    wait_head(STREAM, base + 32'd4, 1000);
+    retire_commit(2000);
+    wait_idle(1000);
+    expect_stream(STREAM, 3, 1);
+    // Attached again: the arm clears the context, marks included
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base + 32'd40);
+    if (dut.refused[STREAM] != '0) begin
+      fail("refused marks left after the stream was attached again");
+    end
+    no_slot_now(1, STREAM, base + 32'd41, result);
+    expect_marked(1'b1, "packet without a slot after the new attach");
+    commit_now(2, STREAM, base + 32'd40, result);
+    expect_result(result, COMMIT_HELD, "first position after the new attach");
+    wait_head(STREAM, base + 32'd42, 1000);
+    wait_idle(1000);
+    expect_stream(STREAM, 4, 2);
+    expect_counts(0, 0, 0);
+    end_test();
+  endtask
+
+  // Marks on both sides of the 2^32 wrap, at the head and behind a hole,
+  // then a flush across the wrap
+  task automatic test_refused_wrap();
+    localparam int STREAM = 22;
+    localparam int OUTPUT = 3;
+    int   result;
+    bit   refused;
+    seq_t base;
+    base = 32'hFFFF_FFFC;
+    start_test("refused_wrap", 1000, 4);
+    shadow_record[STREAM] = make_route(STREAM, OUTPUT);
+    commit_routes(base);
+    queue_commit(0, STREAM, base, 0);
+    queue_commit(1, STREAM, base + 32'd1, 0);
+    wait_idle(1000);
+    no_slot_now(2, STREAM, 32'hFFFF_FFFE, result);
+    expect_marked(1'b1, "FFFFFFFE");
+    no_slot_now(3, STREAM, 32'hFFFF_FFFF, result);
+    expect_marked(1'b1, "FFFFFFFF");
+    no_slot_now(0, STREAM, 32'h0000_0001, result);
+    expect_marked(1'b1, "00000001");
+    wait_head(STREAM, 32'h0000_0000, 1000);
+    wait_cycles(20);
+    if (model.next_expected[STREAM] != 32'h0000_0000) begin
+      fail("head passed the hole at 0");
+    end
+    expect_early(STREAM, 32'hFFFF_FFFF, 1'b1, 1'b0, "FFFFFFFF after its fill");
+    expect_early(STREAM, 32'h0000_0001, 1'b0, 1'b1, "refused 00000001");
+    commit_now(1, STREAM, 32'h0000_0001, result);
+    expect_result(result, COMMIT_DUPLICATE, "00000001 after its mark");
+    no_slot_now(2, STREAM, 32'h0000_0005, result);
+    expect_marked(1'b1, "00000005");
+    commit_now(3, STREAM, 32'h0000_0003, result);
+    expect_result(result, COMMIT_HELD, "00000003");
+    flush_command(STREAM, refused);
+    if (refused) begin
+      fail("flush refused");
+    end
+    wait_head(STREAM, 32'h0000_0006, 1000);
+    wait_idle(1000);
+    if (model.last_flush_point != 32'h0000_0006) begin
+      fail($sformatf("flush point %0h, expected 6", model.last_flush_point));
+    end
+    commit_now(0, STREAM, 32'h0000_0005, result);
+    expect_result(result, COMMIT_LATE, "00000005 after its fill");
+    wait_idle(1000);
+    expect_stream(STREAM, 3, 7);
+    if (model.count_refused_fill != 4) begin
+      fail($sformatf("%0d refused fills, expected 4", model.count_refused_fill));
+    end
+    expect_counts(1, 1, 0);
+    end_test();
+  endtask
+
   task automatic run_tests();
     test_in_order();
     test_displaced();
@@ -1566,4 +2167,23 @@
       fail("no commit without a slot waited beside an arm pulse");
     end
     end_test();
+    test_refused_head();
+    test_duplicate_release_sweep();
+    test_refused_force_sweep();
+    total_arm_meets   = 0;
+    total_flush_meets = 0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      test_refused_meets_flush(offset);
+      test_refused_meets_move(offset);
+      test_refused_detach(offset);
+    end
+    start_test("refused_meetings", 2, 4);
+    if (total_flush_meets == 0) begin
+      fail("no mark waited beside a flush step");
+    end
+    if (total_arm_meets == 0) begin
+      fail("no mark waited beside an arm pulse");
+    end
+    end_test();
+    test_refused_wrap();
   endtask
