@@ -446,15 +446,24 @@ one fill per slice, T after each.
 
 While an output is stalled the heads of its streams stop and G moves on.
 Every packet of such a stream that arrives W or more positions past its head
-overruns, with or without a slot, so F follows the newest arrivals. When the
-output is ready again every position below F leaves, as a held packet or a
-fill, at one packet per P + 1 cycles. None of these positions can be skipped
-(invariant 1), so the recovery time grows with the length of the stall.
+overruns, with or without a slot, so F follows the newest arrivals. Packets
+inside the window take slots up to the caps, and those refused a slot mark
+their positions refused (section 8.4). When the output is ready again every
+position below F leaves, as a held packet or a fill, at one packet per P + 1
+cycles. None of these positions can be skipped (invariant 1), so the recovery
+time grows with the length of the stall.
 
-The terms of the bound are listed below for an output that carries S
-streams, each with one packet per slice of P_s cycles, displaced by up to
+Drops at the stalled output end when no new packet overruns and none is
+refused a slot. A refused position leaves at once as a fill and never stops
+its stream's head, so a refusal costs its own packet only, and the heads keep
+moving at the output's rate until the lag of the streams is back to that of
+the load. The terms of the bound are listed below for an output that carries
+S streams, each with one packet per slice of P_s cycles, displaced by up to
 three positions. The values are those of target 1 (S = 16, P_s = 864,
-P = 32) after a stall of t_s = 50,000 cycles.
+P = 32, W = 16) after a stall of t_s = 50,000 cycles, at the reset caps
+(STREAM_CAP = 16, OUTPUT_CAP = 96, NUM_SLOTS = 256). Times are counted from
+the first cycle in which the output is ready again, and a drop is timed at
+the header of the dropped packet.
 
 .. list-table::
    :header-rows: 1
@@ -465,7 +474,8 @@ P = 32) after a stall of t_s = 50,000 cycles.
      - Meaning
    * - R = S (P + 1) P_s / (P_s - S (P + 1))
      - 1,358 cycles
-     - time in which the lag G - NE of every stream of the output falls by one
+     - time in which the mean lag G - NE of the streams of the output falls
+       by one while the output is busy
    * - b_0 = ceil(t_s / P_s) + 4
      - 62
      - lag of a stream when its output is ready again, one position per
@@ -475,36 +485,85 @@ P = 32) after a stall of t_s = 50,000 cycles.
      - time after which no new packet can overrun
    * - H = ceil((W + 1) S (P + 1) / P_s) + 3
      - 14
-     - packets that a stream holds after its last overrun
+     - packets that a stream holds after its last overrun, while its head
+       runs through the W + 1 positions below F
+   * - e = 11
+     - 11 slots
+     - slots of the output released to it and not yet back on the free
+       list: two waiting release answers, the packet on the wire and up to
+       eight slots waiting in its free queue
+   * - b_c = floor((OUTPUT_CAP - 1 - e) / S)
+     - 5
+     - mean lag at or below which the slots of the output stay below
+       OUTPUT_CAP
+   * - t_2 = (b_0 - b_c) R
+     - 77,389 cycles
+     - time after which no packet of the output can be refused a slot
+   * - t_rec = max(t_1 + 6 P_s, t_2)
+     - 77,389 cycles
+     - last drop at the stalled output
 
-A new packet can overrun only while its stream lags W or more positions
-behind G, so drops by overrun end t_1 cycles after the output is ready again.
-Each stream then holds the packets that arrived after its last overrun, up to
-H of them, while its head runs through the positions below F. When S x H is
-at most OUTPUT_CAP, H at most STREAM_CAP, and the buffer holds those S x H
-slots beside the slots that the other outputs hold at the same time, every
-one of them gets a slot. The packets displaced behind the last overrun
-arrive within 6 slices and are late, and after them the output is back to no
-drops. The bound is then
+Overruns. A new packet can overrun only while its stream lags W or more
+positions behind G, so drops by overrun end t_1 cycles after the output is
+ready again. The packets displaced behind the last overrun of a stream
+arrive within 6 slices and are late, which ends by t_1 + 6 P_s (68,997
+cycles).
 
-    t_rec = (b_0 - W + 1) R + 6 P_s (68,997 cycles at the values above).
+Refusals. A packet is refused a slot only when, through its whole admission
+bound, its stream is at STREAM_CAP, its output at OUTPUT_CAP, or no slot is
+free. A stream with lag b = G - NE holds slots only for positions from NE to
+G, at most b of them besides the position of the requesting packet, so the
+slots of the output number at most the sum of the lags of its streams plus
+e, that is S x b + e at a mean lag b. At a mean lag of b_c or less the
+output stays below OUTPUT_CAP. The mean lag falls by one every R cycles while
+the output is busy, and the output stays busy while the streams lag behind
+the load, because every position below F, every held position and every
+refused position is releasable at once and no packet of this load is missing
+(condition 5). The mean lag is therefore at most b_c by t_2, and no packet
+of the output is refused from then on. The bound is
 
-Under target 1's load the other three outputs hold up to 4 packets for each
-of their 48 streams, so 224 + 192 slots would be needed of the 256, and the
-bound does not apply at any setting of the caps. A run of review_r5_stall
-with OUTPUT_CAP = 224 confirmed this: the stalled output dropped packets
-until 250,250 cycles after it was ready, and the other outputs, which lost
-slots to it, dropped and filled packets. The bound holds only for a lighter
-load or fewer streams per output.
+    t_rec = max((b_0 - W + 1) R + 6 P_s, (b_0 - b_c) R)
+
+with 77,389 cycles at the values above, the second term. The conditions
+are:
+
+1. The output has spare rate: S (P + 1) < P_s (528 < 864 cycles).
+2. The output cap admits the load without a stall: S x b_s + e < OUTPUT_CAP,
+   where b_s = 4 is the largest mean lag of the load without a stall (64 + 11
+   < 96), so that the lag can fall to b_c.
+3. The stream cap admits every stream's packets after its last overrun:
+   H + 1 < STREAM_CAP (15 < 16).
+4. The buffer admits the stalled output at its cap beside the others:
+   OUTPUT_CAP + O < NUM_SLOTS, where O is the most slots that the packets of
+   the other outputs own at one time, from grant to free. Under target 1's
+   load at L = 4, O was at most 96 in review_r5_stall (96 + 96 < 256), about
+   two slots per stream. When it fails, a packet of the stalled output can be
+   refused for want of a free slot after t_2, and a packet of another output
+   while the stalled output is at its cap.
+5. Every packet arrives before its position is due: its displacement (3
+   positions) is below L. No position of the load is then a hole, T plays no
+   part, and the bound holds at every T from 1 to 1,000 ticks and every L
+   from 4 to 16.
+6. ADMIT is at least 64 cycles, so that a packet that finds a slot free is
+   granted it within its admission bound.
+
+At the reset caps every condition holds, so the reset values are kept. A run
+of the review_r5_stall scenario at L = J = 4, T = 100 and the reset caps
+with 6,400 packets per input had its last drop at the stalled output 67,665
+cycles after it was ready (last overrun 59,294 cycles, then 39 packets
+refused a slot between 64,379 and 67,796 cycles at their commits), and no
+drop after it. With ADMIT at its reset value of 1,024 the same run had no
+packet refused a slot after the output was ready, its last drop came 64,843
+cycles after it was ready, and no other output dropped or filled a packet.
 
 The table below was measured under the previous rule, in which a position
 refused a slot stayed a hole: the head of its stream waited there until the
 hole expired, about L + T x TICK / P_s slices after its position, or until F
 passed it, and while the streams' waits kept the output at its cap, every
-refusal made a new hole. Under the rule of section 8.4 a refused position
-leaves at once as a fill, and the bound for that rule is stated in this
-section. The
-table below lists the last drop at the stalled output after a stall
+refusal made a new hole. That rule needed S x H slots for the output
+(224 of the 256 beside about 192 for the other outputs), which no setting of
+the caps could give, and had no bound at L = 4 and T = 100. The table below
+lists the last drop at the stalled output after a stall
 of 50,000 cycles under target 1's load at the reset caps, counted from the
 cycle it was ready again. The rows at L = 8 are the tests review_r5_stall and
 review_r5_stall_gaps of make test. The others are runs of the same scenario
