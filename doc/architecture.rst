@@ -291,9 +291,26 @@ are cleared in 1,024 cycles before any lookup is routed.
 cpr_stream takes one event per cycle, chosen in a fixed order: arm and retire
 steps from cpr_remap, then the flush command, then ingress commits
 round-robin, then egress releases round-robin. The context that every stream
-must show at once (NE, held bitmap, F, flush point, releasable and route
-selection bits) is kept in flops. An event does its read-modify-write of one
-stream's context in a single cycle, so no forwarding is needed.
+must show at once (NE, held bitmap, refused bitmap, F, flush point,
+releasable and route selection bits) is kept in flops. An event does its
+read-modify-write of one stream's context in a single cycle, so no forwarding
+is needed.
+
+The refused bitmap (Campobasso-PR Interface Specification, section 8.4) sits
+beside the held bitmap, one bit per window position, indexed by s mod W. A
+commit without a slot whose verdict is held sets the refused bit of its
+position instead of the held bit and writes no slot pointer, so the two
+bitmaps never share a bit. The early check and the commit verdict judge a
+position against held OR refused, which makes a later packet for a refused
+position a duplicate and keeps its fill from being decided, and the flush
+point is taken over the same OR. The refused bit of each head is a further
+input of the releasable vectors, beside held, expired, below F and flushed,
+so a refused head is releasable in the same 6 cycles after its commit as a
+held one and never waits for expiry. A release sends a fill whenever the
+head is not held, reads no slot pointer for it, and clears both bits of the
+head. The arm that attaches a stream clears both bitmaps with the rest of
+its context. The bitmap adds 64 x 16 flops and one OR per window position to
+the early check and the commit verdict, which stay within their cycle.
 
 Slot pointers are kept in a 1R1W RAM addressed by {stream, s mod W}. A commit
 writes it and a release reads it, and a write is visible to a read in the next

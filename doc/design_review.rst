@@ -213,3 +213,40 @@ reasoning about the RTL, and are listed with their fixes.
      - stream unit tests flush_meets_arm (arm two cycles before to two
        cycles after the flush step, detaching and attaching); make test:
        flush_meets_arm
+   * - Position refused a slot stays a hole behind a stalled output
+     - In review_r5_stall at L = 4 and T = 100 us a packet refused a slot
+       (output at OUTPUT_CAP) left its position a hole. The head of its
+       stream waited there for T, the output stayed at its cap, and every
+       further refusal made a new hole: the stalled output lost 38 % of its
+       packets and still dropped 276,000 cycles after it was ready.
+       Worked through the new rule before it was built: a mark meeting the
+       release of its head (leaves as a fill in the 6 cycles of a held
+       head), the force point (below F either way, refused first or late
+       after the overrun), a flush step (counted towards P before the step,
+       above P after it), a commit that moves the stream (fill by the route
+       and epoch of s), a commit that detaches it (no mark at or past B can
+       be set, marks below B leave before retirement, the arm that attaches
+       it again clears them), the wrap, a later packet (duplicate, counted
+       once, at the early check or at commit), and OUTPUT_CAP held full: a
+       refused position holds no slot, so only streams waiting at true holes
+       can hold the cap, and they release it within T. No fault was found
+       in the rule. One was found in checking it: a commit without a slot is
+       answered late whether it marks its position or finds it decided, so
+       at the expiry boundary a model cannot tell from the answer whether a
+       mark was set.
+     - high
+     - A packet refused a slot whose row would be held marks its position
+       refused. The head is releasable when held, refused or decided, and a
+       refused head leaves at once as a fill. A refused position is judged
+       as held, so a later packet for it is a duplicate, and the flush point
+       counts it (sections 1.2, 7.2, 7.3, 8.1 to 8.4, 9, 17). The recovery
+       bound is restated for the rule (section 7.4). The unit model keeps a
+       position marked or decided at the expiry boundary as maybe refused
+       until a later packet, a flush point or its release tells which.
+     - stream unit tests refused_head, duplicate_meets_refused_release (20
+       runs and the orders check), refused_meets_force (17 runs and the
+       orders check), refused_meets_flush, refused_meets_move and
+       refused_detach (5 timings each), refused_wrap, no_slot_meets_release,
+       no_slot_meets_flush; cpr_stream_check assertions on the mark; stream
+       proofs with the mark in the reference (formal/stream); make test:
+       review_r5_stall
