@@ -1331,26 +1331,38 @@ class Model:
                                f"{where()}")
                 self.check_output(period, run, segment, position, output, emitted, size)
 
-            # A packet that surely committed first and before any decision
-            certain_holder = None
+            # A packet that surely committed first and before any decision is
+            # held, or marks the position refused when it had no slot
+            certain_first = None
             for packet in packets:
                 fate = packet.fate
                 c_hi = fate["commit"][1]
                 if packet.framing_fault or len(fate["routes"]) != 1 or c_hi >= dec_lo or \
-                        fate.get("overrun") or fate.get("slot_pressure"):
+                        fate.get("overrun"):
                     continue
                 if any(q is not packet and not q.framing_fault and q.fate["commit"][0] <= c_hi
                        for q in packets):
                     continue
-                certain_holder = packet
+                certain_first = packet
                 break
+            certain_holder = certain_first
+            if certain_first is not None and certain_first.fate.get("slot_pressure"):
+                certain_holder = None
+
+            # A packet that may have been refused a slot may mark the position
+            # refused from its commit, and the fill may then leave at once
+            refuse_lo = min([p.fate["commit"][0] for p in packets
+                             if p.fate.get("slot_pressure") and not p.framing_fault] + [INFINITY])
+            if certain_holder is not None:
+                refuse_lo = INFINITY
+            fill_lo = min(dec_lo, refuse_lo)
             if emitted is not None:
                 c_lo, _ = emitted.fate["commit"]
                 r.check(c_lo < dec_hi,
                         lambda: f"{emitted.name()}: sent as {where()} although its commit "
                         f"(after cycle {c_lo}) follows the fill decision (by cycle {dec_hi})")
-                if certain_holder is not None and certain_holder is not emitted:
-                    r.fail(f"{where()}: {certain_holder.name()} should be held, "
+                if certain_first is not None and certain_first is not emitted:
+                    r.fail(f"{where()}: {certain_first.name()} should be held, "
                            f"{emitted.name()} was sent instead")
                 for c_hi, point, forcing in certain_force:
                     if position < point and c_lo > c_hi + FORCE_STEP:
@@ -1363,21 +1375,22 @@ class Model:
                 if certain_holder is not None:
                     r.fail(f"{where()}: filled, but {certain_holder.name()} committed before "
                            f"the earliest fill decision (cycle {dec_lo})")
-                r.check(dec_lo <= fill.first,
+                r.check(fill_lo <= fill.first,
                         lambda: f"{fill.name()}: fill sent at cycle {fill.first}, "
-                        f"before the earliest decision at cycle {dec_lo}")
-                self.fill_records.append((run, position, fill, dec_lo, dec_hi))
+                        f"before the earliest decision at cycle {dec_lo}, and no packet "
+                        f"refused a slot committed to it before")
+                self.fill_records.append((run, position, fill, fill_lo, dec_hi))
 
             # Release window of the position
             if emitted is not None:
                 releasable_lo = emitted.fate["commit"][0]
             elif fill is not None:
-                releasable_lo = dec_lo
+                releasable_lo = fill_lo
             else:
                 releasable_lo = min([dec_lo] + [p.fate["commit"][0] for p in packets])
             rel_lo = max(rel_lo_previous, releasable_lo)
             rel_hi = outputs[0].first - RELEASE_LEAD if outputs else INFINITY
-            releasable_hi = certain_holder.fate["commit"][1] if certain_holder else dec_hi
+            releasable_hi = certain_first.fate["commit"][1] if certain_first else dec_hi
             run.release[position] = (rel_lo, rel_hi)
             # Surely releasable once the position before has surely left
             releasable_by = max(left_by, releasable_hi)
@@ -1392,8 +1405,11 @@ class Model:
                 key = ("stream", run.stream)
                 packet.fate.setdefault("drop_time", {})[key] = \
                     packet.fate["lookup"][0], packet.fate["commit"][1]
+                refusers = [p.fate["commit"][0] for p in packets if p is not packet and
+                            p.fate.get("slot_pressure") and not p.framing_fault]
                 packet.fate["options"][key] = self.drop_causes(
-                    run, packet, dec_lo, emitted, holder_release)
+                    run, packet, dec_lo, emitted, holder_release,
+                    min(refusers + [INFINITY]), rel_lo)
 
             # Consecutive output and the must-send frontier
             may_discard = not enabled[segment.port] and \
@@ -1531,13 +1547,20 @@ class Model:
         return head + seq.to_bytes(4, "big") + bytes((flag_byte, 0)) + \
             check.to_bytes(2, "big") + tail
 
-    def drop_causes(self, run, packet, dec_lo, holder, holder_release):
+    def drop_causes(self, run, packet, dec_lo, holder, holder_release, refused_lo=INFINITY,
+                    rel_lo=INFINITY):
         l_lo, l_hi = packet.fate["lookup"]
         c_lo, c_hi = packet.fate["commit"]
         causes = set()
         check_end = l_hi if packet.framing_fault else c_hi
         if dec_lo < check_end:
             causes.add(LATE)
+        # Another packet of the position may have marked it refused first:
+        # a duplicate while the mark stands, late once the fill has left
+        if refused_lo < check_end:
+            causes.add(DUPLICATE)
+            if rel_lo < check_end:
+                causes.add(LATE)
         if holder is not None:
             rel_lo, rel_hi = holder_release
             if rel_lo < check_end:

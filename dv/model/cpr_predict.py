@@ -65,7 +65,7 @@ SLOT_ROUNDS    = 16
 
 SECTION_DECISION = "sections 7.2, 7.3, 17 and 18"
 SECTION_DUPLICATE = "section 17"
-SECTION_SLOT = "sections 5 and 11"
+SECTION_REFUSED = "sections 5, 8.1 and 8.4"
 SECTION_OVERRUN = "sections 7.3 and 8.1"
 SECTION_FLUSH = "sections 9 and 17"
 SECTION_DISABLE = "sections 12 and 17"
@@ -83,7 +83,8 @@ CAUSE_NAMES = ("malformed", "unrouted", "sequence error", "no slot", "late", "du
 class Arrival:
     """One input packet whose header the block took."""
     __slots__ = ("packet", "period", "header", "last", "l_lo", "l_hi", "c_lo", "c_hi",
-                 "framing", "position", "routes", "causes", "run", "slot_risk", "overrun")
+                 "framing", "position", "routes", "causes", "run", "slot_risk", "slot_sure",
+                 "overrun")
 
     def __init__(self, packet, period, header, last):
         self.packet = packet
@@ -100,6 +101,7 @@ class Arrival:
         self.causes = set()
         self.run = None
         self.slot_risk = False
+        self.slot_sure = False
         self.overrun = None
 
 
@@ -258,6 +260,33 @@ def peak(intervals):
     return best
 
 
+def held_steps(spans):
+    """Count of half-open spans [low, high) as steps: times and counts from
+    each time on."""
+    events = sorted([(low, 1) for low, _ in spans] + [(high, -1) for _, high in spans])
+    times, counts = [], []
+    count = 0
+    for time, change in events:
+        count += change
+        if times and times[-1] == time:
+            counts[-1] = count
+        else:
+            times.append(time)
+            counts.append(count)
+    return times, counts
+
+
+def held_min(steps, low, high):
+    """Fewest spans held at any cycle from low to high."""
+    times, counts = steps
+    index = bisect.bisect_right(times, low) - 1
+    best = counts[index] if index >= 0 else 0
+    end = bisect.bisect_right(times, high)
+    for i in range(index + 1, end):
+        best = min(best, counts[i])
+    return best
+
+
 # -----------------------------------------------------------------------------
 # Predictor
 # -----------------------------------------------------------------------------
@@ -274,6 +303,7 @@ class Predictor:
         self.commit_windows = {}     # commit key -> (done_lo, done_hi)
         self.flush_windows = {}      # flush key -> (point_lo, point_hi, done_lo, done_hi)
         self.slot_risks = set()      # packet indices that may get no slot
+        self.slot_sure = set()       # packet indices that surely get no slot
         self.solved = {}             # walks of the last pass by everything they read
         self.entries = []
         self.ready = {}
@@ -789,13 +819,21 @@ class Predictor:
         # flagged. The first packet truly refused is flagged by then, because
         # its bound counts every refusal before it.
         self.slot_risks = set()
+        self.slot_sure = set()
         for _ in range(SLOT_ROUNDS):
             self.stream_pass_once()
             risks = self.slot_pressure() | self.slot_risks
             if risks == self.slot_risks:
-                return
+                break
             self.slot_risks = risks
-        self.slot_unsettled = True
+        else:
+            self.slot_unsettled = True
+            return
+        # Refusals that the surely held slots force. They only narrow the
+        # entries of packets already at risk, so the risks stay as they are.
+        self.slot_sure = self.slot_refusals() & self.slot_risks
+        if self.slot_sure:
+            self.stream_pass_once()
 
     def stream_pass_once(self):
         solved_now = {}
@@ -829,7 +867,9 @@ class Predictor:
         flushes = tuple((f.time, f.point_lo, f.point_hi, f.detach_boundary)
                         for f in run.flushes)
         risks = self.slot_risks
-        candidates = tuple((position, tuple((a.packet.index, a.packet.index in risks)
+        sure = self.slot_sure
+        candidates = tuple((position, tuple((a.packet.index, a.packet.index in risks,
+                                             a.packet.index in sure)
                                             for a in items))
                            for position, items in sorted(run.candidates.items()))
         return (run.stream, run.arm, run.start, run.end, run.end_alternatives, segments,
@@ -840,6 +880,7 @@ class Predictor:
             items.sort(key=lambda a: (a.c_lo, a.packet.index))
             for arrival in items:
                 arrival.slot_risk = arrival.packet.index in self.slot_risks
+                arrival.slot_sure = arrival.packet.index in self.slot_sure
         for arrival, overrun in solved.overruns:
             arrival.overrun = overrun
         run.entries = solved.entries
@@ -969,6 +1010,7 @@ class Predictor:
             candidates[position].sort(key=lambda a: (a.c_lo, a.packet.index))
         for arrival in (a for items in candidates.values() for a in items):
             arrival.slot_risk = arrival.packet.index in self.slot_risks
+            arrival.slot_sure = arrival.packet.index in self.slot_sure
         forces = []
         run.entries, run.rel_lo, run.rel_hi, run.dec_lo = [], [], [], []
         run.rel_lo_own = []
@@ -1073,33 +1115,46 @@ class Predictor:
             items = candidates.get(position, ())
             possible = [a for a in items if not a.framing and a.overrun != "certain"
                         and a.c_lo < dec_hi]
-            holder = None
+            # The arrival surely committed first and before any decision is
+            # held, or without a slot marks the position refused, and every
+            # other arrival is then a duplicate
+            first_in = None
             for a in possible:
-                if a.c_hi < dec_lo and not a.slot_risk and a.overrun is None and \
+                if a.c_hi < dec_lo and a.overrun is None and \
                         not any(b is not a and b.c_lo <= a.c_hi for b in possible):
-                    holder = a
+                    first_in = a
                     break
+            holder = first_in if first_in is not None and not first_in.slot_risk else None
             if holder is not None:
                 choices = [holder]
                 fill = False
+            elif first_in is not None and first_in.slot_sure:
+                choices = []
+                fill = True
+            elif first_in is not None:
+                choices = [first_in]
+                fill = True
+                sections.append(SECTION_REFUSED)
             else:
                 choices = possible
-                fill = dec_lo != INFINITY
-                if possible and fill:
+                fill = dec_lo != INFINITY or any(a.slot_risk for a in possible)
+                if possible and dec_lo != INFINITY:
                     sections.append(SECTION_DECISION)
                 if len(possible) > 1:
                     sections.append(SECTION_DUPLICATE)
                 if any(a.slot_risk for a in possible):
-                    sections.append(SECTION_SLOT)
+                    sections.append(SECTION_REFUSED)
                 if any(a.overrun for a in possible):
                     sections.append(SECTION_OVERRUN)
             if not choices and not fill:
                 break
-            releasable_lo = min([a.c_lo for a in choices] + [dec_lo])
-            releasable_hi = holder.c_hi if holder is not None else dec_hi
+            releasable_lo = min([a.c_lo for a in choices + [first_in] if a is not None] +
+                                [dec_lo])
+            releasable_hi = first_in.c_hi if first_in is not None else dec_hi
             rel_lo = max(rel_lo_prev, releasable_lo)
             # Earliest release without any flush, for the flush point of the next pass
-            rel_lo_own = max(rel_lo_own_prev, min([a.c_lo for a in choices] + [dec_lo_own]))
+            rel_lo_own = max(rel_lo_own_prev, min([a.c_lo for a in choices + [first_in]
+                                                   if a is not None] + [dec_lo_own]))
             run.rel_lo_own.append(rel_lo_own)
             rel_lo_own_prev = rel_lo_own
             start_hi = max(rel_hi_prev, releasable_hi)
@@ -1292,6 +1347,66 @@ class Predictor:
                     risks.add(a.packet.index)
         return risks
 
+    def slot_refusals(self):
+        """Packets surely refused a slot: the slots surely held at their
+        stream, their output or in the whole buffer stay at the cap through
+        their admission bound. A packet surely held with a slot keeps it at
+        least from its latest commit to its earliest release."""
+        sure = set()
+        for period in self.periods:
+            spans = defaultdict(list)
+            askers = []
+            for stream_runs in period.runs.values():
+                for run in stream_runs:
+                    single = len(run.segments) == 1
+                    for position, items in run.candidates.items():
+                        entry = self.entry_of(run, position)
+                        port = run.segment(position).port
+                        for a in items:
+                            if a.framing:
+                                continue
+                            if a.slot_risk:
+                                if single:
+                                    askers.append((a, run.stream, port))
+                                continue
+                            if entry is None:
+                                continue
+                            shown = [(kind, segment, x) for kind, segment, x in entry.outcomes
+                                     if kind != "absent"]
+                            if not shown or any(kind != "real" or x is not a or
+                                                segment.port != port
+                                                for kind, segment, x in shown):
+                                continue
+                            low = a.c_hi
+                            high = min(run.rel_lo[position - run.start], period.end)
+                            if high > low:
+                                for key in (("stream", run.stream), ("port", port), ("all",)):
+                                    spans[key].append((low, high))
+            steps = {key: held_steps(value) for key, value in spans.items()}
+            for a, stream, port in askers:
+                low = a.header
+                high = a.header + self.cap_peak(period, REG_ADMIT, low, low) + GRANT_CYCLES
+                caps = ((("stream", stream), self.cap_peak(period, REG_STREAM_CAP, low, high)),
+                        (("port", port), self.cap_peak(period, REG_OUTPUT_CAP, low, high)),
+                        (("all",), NUM_SLOTS))
+                if any(key in steps and held_min(steps[key], low, high) >= cap
+                       for key, cap in caps):
+                    sure.add(a.packet.index)
+        return sure
+
+    def cap_peak(self, period, register, low, high):
+        """Largest value of a register from low to high."""
+        history = period.caps[register]
+        value = history[0][1]
+        for t, v in history:
+            if t <= low:
+                value = v
+        best = value
+        for t, v in history:
+            if low < t <= high:
+                best = max(best, v)
+        return best
+
     def cap_min(self, period, register, low, high):
         history = period.caps[register]
         value = history[0][1]
@@ -1416,7 +1531,9 @@ def arrival_causes(predictor):
                 if run.start <= arrival.position else None
             held = entry is not None and any(x is arrival for _, _, x in entry.outcomes)
             only = held and all(x is arrival for kind, _, x in entry.outcomes if kind != "absent")
-            if arrival.framing:
+            if arrival.slot_sure and entry is not None and not held:
+                names.add("no slot")
+            elif arrival.framing:
                 names.add("malformed")
                 # The slot grant is judged before framing
                 if arrival.slot_risk:
