@@ -483,24 +483,21 @@ the header of the dropped packet.
    * - t_1 = (b_0 - W + 1) R
      - 63,813 cycles
      - time after which no new packet can overrun
-   * - H = ceil((W + 1) S (P + 1) / P_s) + 3
-     - 14
-     - packets that a stream holds after its last overrun, while its head
-       runs through the W + 1 positions below F
    * - e = 11
      - 11 slots
      - slots of the output released to it and not yet back on the free
        list: two waiting release answers, the packet on the wire and up to
        eight slots waiting in its free queue
-   * - b_c = floor((OUTPUT_CAP - 1 - e) / S)
-     - 5
+   * - b_c = (OUTPUT_CAP - e) / S - 1
+     - 4.31
      - mean lag at or below which the slots of the output stay below
-       OUTPUT_CAP
+       OUTPUT_CAP (not rounded); the lag of stream k counted here is
+       a_k = n_k - NE_k, with n_k the newest sequence of k looked up
    * - t_2 = (b_0 - b_c) R
-     - 77,389 cycles
+     - 78,323 cycles
      - time after which no packet of the output can be refused a slot
    * - t_rec = max(t_1 + 6 P_s, t_2)
-     - 77,389 cycles
+     - 78,323 cycles
      - last drop at the stalled output
 
 Overruns. A new packet can overrun only while its stream lags W or more
@@ -511,28 +508,37 @@ cycles).
 
 Refusals. A packet is refused a slot only when, through its whole admission
 bound, its stream is at STREAM_CAP, its output at OUTPUT_CAP, or no slot is
-free. A stream with lag b = G - NE holds slots only for positions from NE to
-G, at most b of them besides the position of the requesting packet, so the
-slots of the output number at most the sum of the lags of its streams plus
-e, that is S x b + e at a mean lag b. At a mean lag of b_c or less the
-output stays below OUTPUT_CAP. The mean lag falls by one every R cycles while
-the output is busy, and the output stays busy while the streams lag behind
-the load, because every position below F, every held position and every
-refused position is releasable at once and no packet of this load is missing
-(condition 5). The mean lag is therefore at most b_c by t_2, and no packet
-of the output is refused from then on. The bound is
+free. Once no packet overruns, a stream k holds slots only for positions
+from NE_k to n_k, the newest sequence of k looked up, a_k + 1 of them with
+a_k = n_k - NE_k, one of which is the position of the requesting packet when
+it is of that stream. The slots of the output, the requesting packet's
+excepted, therefore number at most S (a + 1) - 1 + e at a mean a of its
+streams, and a grant needs them below OUTPUT_CAP, which holds at a mean a of
+b_c or less. Since n_k <= G, a_k is at most the lag G - NE_k. The mean lag
+falls by one every R cycles while the output is busy, and the output stays
+busy while the streams lag behind the load, because every position below F,
+every held position and every refused position is releasable at once and no
+packet of this load is missing (condition 5). The mean lag, and with it the
+mean a, is therefore at most b_c by t_2, and no packet of the output is
+refused from then on (condition 2 keeps it there). Refusals before t_2 are
+allowed, and each costs its own packet only. The bound is
 
     t_rec = max((b_0 - W + 1) R + 6 P_s, (b_0 - b_c) R)
 
-with 77,389 cycles at the values above, the second term. The conditions
+with 78,323 cycles at the values above, the second term. The conditions
 are:
 
 1. The output has spare rate: S (P + 1) < P_s (528 < 864 cycles).
-2. The output cap admits the load without a stall: S x b_s + e < OUTPUT_CAP,
-   where b_s = 4 is the largest mean lag of the load without a stall (64 + 11
-   < 96), so that the lag can fall to b_c.
-3. The stream cap admits every stream's packets after its last overrun:
-   H + 1 < STREAM_CAP (15 < 16).
+2. The load without a stall keeps the mean a of the output's streams at or
+   below b_c, so that it stays there once the lag has fallen: in
+   review_r5_stall at L = 4 the sum of the 16 values a_k was at most 32
+   before the stall and 38 after the recovery, a mean of 2.4 against
+   b_c = 4.31. The mean lag G - NE of the same load reached 4.44 (sum 71),
+   so the lag itself is not the measure here.
+3. The stream cap admits the stream's packets from t_2 on:
+   a_max + 3 <= STREAM_CAP, where a_max is the largest a_k of one stream
+   under the load without a stall (6 in the same run, 9 <= 16) and 3 covers
+   the requesting packet and two released slots still being read.
 4. The buffer admits the stalled output at its cap beside the others:
    OUTPUT_CAP + O < NUM_SLOTS, where O is the most slots that the packets of
    the other outputs own at one time, from grant to free. Under target 1's
@@ -560,8 +566,9 @@ The table below was measured under the previous rule, in which a position
 refused a slot stayed a hole: the head of its stream waited there until the
 hole expired, about L + T x TICK / P_s slices after its position, or until F
 passed it, and while the streams' waits kept the output at its cap, every
-refusal made a new hole. That rule needed S x H slots for the output
-(224 of the 256 beside about 192 for the other outputs), which no setting of
+refusal made a new hole. That rule needed a slot for every packet that a
+stream receives after its last overrun, 14 per stream or 224 for the output
+beside about 192 for the other outputs, which no setting of
 the caps could give, and had no bound at L = 4 and T = 100. The table below
 lists the last drop at the stalled output after a stall
 of 50,000 cycles under target 1's load at the reset caps, counted from the
