@@ -299,8 +299,8 @@ is needed.
 The refused bitmap (Campobasso-PR Interface Specification, section 8.4) sits
 beside the held bitmap, one bit per window position, indexed by s mod W. A
 commit without a slot whose verdict is held sets the refused bit of its
-position instead of the held bit and writes no slot pointer, so the two
-bitmaps never share a bit. The early check and the commit verdict judge a
+position instead of the held bit, so the two bitmaps never share a bit. Its
+slot pointer write lands on that position and is never read. The early check and the commit verdict judge a
 position against held OR refused, which makes a later packet for a refused
 position a duplicate and keeps its fill from being decided, and the flush
 point is taken over the same OR. The refused bit of each head is a further

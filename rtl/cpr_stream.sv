@@ -361,7 +361,7 @@ module cpr_stream
   logic             [POINTER_BITS-1:0] pointer_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pointer_write         = event_commit && !event_no_slot && (commit_result == COMMIT_HELD);
+  assign pointer_write         = event_commit && (commit_result == COMMIT_HELD);
   assign pointer_write_address = {stream_index_t'(event_stream), window_index_t'(event_seq)};
   assign pointer_read          = event_release && !release_fill;
   assign pointer_read_address  = {stream_index_t'(event_stream), window_index_t'(release_seq)};
@@ -456,8 +456,9 @@ module cpr_stream
   // ---------------------------------------------------------------------------
   // A commit without a slot was counted as no slot by its input. It moves the
   // force point when it overruns, marks its position refused where it would
-  // be held, and counts nothing here. It holds nothing and writes no slot
-  // pointer, so the input is answered as for a dropped packet.
+  // be held, and counts nothing here. It holds nothing, so the input is
+  // answered as for a dropped packet. Its pointer write lands on the refused
+  // position, which leaves as a fill and is never read.
   logic           commit_done;
   port_t          commit_port;
   commit_result_e commit_answer;
