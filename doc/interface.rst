@@ -532,12 +532,12 @@ are:
 2. The load without a stall keeps the mean a of the output's streams at or
    below b_c, so that it stays there once the lag has fallen: in
    review_r5_stall at L = 4 the sum of the 16 values a_k was at most 32
-   before the stall and 38 after the recovery, a mean of 2.4 against
+   before the stall and 39 after the recovery, a mean of 2.44 against
    b_c = 4.31. The mean lag G - NE of the same load reached 4.44 (sum 71),
    so the lag itself is not the measure here.
 3. The stream cap admits the stream's packets from t_2 on:
    a_max + 3 <= STREAM_CAP, where a_max is the largest a_k of one stream
-   under the load without a stall (6 in the same run, 9 <= 16) and 3 covers
+   under the load without a stall (7 in the same run, 10 <= 16) and 3 covers
    the requesting packet and two released slots still being read.
 4. The buffer admits the stalled output at its cap beside the others:
    OUTPUT_CAP + O < NUM_SLOTS, where O is the most slots that the packets of
