@@ -262,12 +262,12 @@ The environment contracts are listed below.
 4.2 Reference and properties
 ----------------------------
 
-The harness keeps a reference of every stream (NE, held flags and slots, F)
-and of the flush, written from the window rules of the Campobasso-PR
-Interface Specification, sections 7 to 9. It is updated in the cycle in which
-the unit takes an event, which the harness derives from the commit, release
-and flush handshakes. The attach step of an arm sets NE and F to B and
-clears the held flags.
+The harness keeps a reference of every stream (NE, held flags and slots,
+refused marks, F) and of the flush, written from the window rules of the
+Campobasso-PR Interface Specification, sections 7 to 9. It is updated in the
+cycle in which the unit takes an event, which the harness derives from the
+commit, release and flush handshakes. The attach step of an arm sets NE and
+F to B and clears the held flags and the refused marks.
 
 The properties are checked at every cycle:
 
@@ -275,19 +275,24 @@ The properties are checked at every cycle:
   for its event slot;
 * every commit gets exactly one answer, one cycle after its event, and the
   answer is the reference verdict: late when d < 0 or the position is
-  decided, duplicate when it is held, held when it is inside the window, free
-  and not decided, and overrun otherwise, so a late or duplicate packet is
-  never held and never released;
-* a commit without a slot holds nothing, and is answered late where the
-  verdict would be held, while its overrun moves F as any other;
+  decided, duplicate when it is held or refused, held when it is inside the
+  window, free and not decided, and overrun otherwise, so a late or
+  duplicate packet is never held and never released;
+* a commit without a slot holds nothing and is answered late where the
+  verdict would be held, and there it marks its position refused (section
+  8.4 of the specification), while its overrun moves F as any other;
 * a commit answered late or duplicate by the early check at lookup is
   answered late, or late or duplicate, at its commit;
-* a release is taken only for a head that is held or decided and attached,
-  for its sequence, in the copy whose route names the asking output;
+* a release is taken only for a head that is held, refused or decided and
+  attached, for its sequence, in the copy whose route names the asking
+  output;
 * every release request gets exactly one answer, two cycles after its
   event, carrying the head NE of the stream, which then advances by one, so
   releases of a stream are consecutive and no position leaves twice;
-* a held head leaves with its own slot, and an unheld head leaves as a fill;
+* a held head leaves with its own slot, and an unheld head, refused or
+  decided, leaves as a fill, and the release clears the held flag and the
+  refused mark of the head;
+* the flush point counts refused positions as it counts held ones;
 * the route and epoch of a release answer are those of the copy that its
   sequence selects at the release (shadow and E + 1 at or past an armed B,
   active and E otherwise), and the route names the asking output;
@@ -302,9 +307,14 @@ the harness asserts, at every cycle, that the unit state equals the reference
 stage by stage. The invariants relate the event register, the contexts, the
 slot pointer RAM, the registered boundary, expiry and touched flags, the
 release and commit answer stages and the flush capture to the reference and
-the environment models. They also bound the sequence registers below 2^30,
-state that a stream attached nowhere holds nothing, and that a request or a
-releasable bit always names a head that is ready and not already in flight.
+the environment models. The refused bitmap of every context equals the
+reference marks, no position is both held and refused, and a refused
+position obeys the invariants of a held one: it lies at or below G, in the
+window, attached in the copy its sequence selects, and below B in a stream
+that a commit detaches. They also bound the sequence registers below 2^30,
+state that a stream attached nowhere holds nothing and has no mark, and that
+a request or a releasable bit always names a head that is ready and not
+already in flight.
 
 These invariants alone left the induction step open for 400 s. Three
 strengthening invariants were added: a stream that holds a position is
@@ -350,7 +360,8 @@ section 4.5, and at the core level by the bounded runs of sections 7 and 8.
 The cover task leaves out the assertions and uses fixed settings (L, T and
 prescaler 1, B = 1), sequence numbers below 16 and fixed slots. It asks for a
 held release answer, a late, a duplicate and an overrun commit answer, an
-accepted flush and a table swap. The held release answer is first reached at
+accepted flush, a table swap, a commit without a slot that marks its
+position refused, and the release event of a refused head. The held release answer is first reached at
 cycle 14 from reset. A fill release answer was also asked for, but a run of
 nine minutes did not reach it within 16 cycles, so it is not part of the
 task (section 6). The task runs with smtbmc and bitwuzla. With yices it took

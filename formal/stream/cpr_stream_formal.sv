@@ -301,6 +301,7 @@ module cpr_stream_formal
   // expiry pipeline, whose record is cut.
   seq_t        ref_expected   [NUM_STREAMS];
   window_t     ref_held       [NUM_STREAMS];
+  window_t     ref_refused    [NUM_STREAMS];
   slot_index_t ref_slot       [NUM_STREAMS][WINDOW];
   seq_t        ref_force      [NUM_STREAMS];
   logic        ref_flush_running;
@@ -321,8 +322,18 @@ module cpr_stream_formal
     return in_window(stream, seq) && ref_held[stream][window_index_t'(seq)];
   endfunction
 
+  // Refused: a packet without a slot arrived for the position (section 8.4)
+  function automatic logic refused_at(input stream_index_t stream, input seq_t seq);
+    return in_window(stream, seq) && ref_refused[stream][window_index_t'(seq)];
+  endfunction
+
+  // Held or refused: never decided, and a later packet is a duplicate
+  function automatic logic taken_at(input stream_index_t stream, input seq_t seq);
+    return held_at(stream, seq) || refused_at(stream, seq);
+  endfunction
+
   function automatic logic decided(input stream_index_t stream, input seq_t seq);
-    return !held_at(stream, seq)
+    return !taken_at(stream, seq)
         && ((expiry_valid && !seq_before(expiry_limit, seq))
          || seq_before(seq, ref_force[stream])
          || (ref_flush_running && stream_index_t'(ref_flush_stream) == stream
@@ -332,7 +343,7 @@ module cpr_stream_formal
   function automatic commit_result_e verdict(input stream_index_t stream, input seq_t seq);
     if (seq_before(seq, ref_expected[stream]) || decided(stream, seq)) begin
       return COMMIT_LATE;
-    end else if (held_at(stream, seq)) begin
+    end else if (taken_at(stream, seq)) begin
       return COMMIT_DUPLICATE;
     end else if (in_window(stream, seq)) begin
       return COMMIT_HELD;
@@ -347,7 +358,7 @@ module cpr_stream_formal
     head       = ref_expected[stream];
     head_route = route_for(stream, head);
     return head_route.attached && head_route.port == port_t'(port)
-        && (held_at(stream, head) || decided(stream, head));
+        && (taken_at(stream, head) || decided(stream, head));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -645,17 +656,18 @@ module cpr_stream_formal
   assign release_held  = held_at(event_index, release_head);
 
   // A packet dropped for want of a slot commits without one. It holds
-  // nothing, so a free position is answered as late.
+  // nothing and marks a free position refused, which is answered as late.
   commit_result_e event_answer;
 
   assign event_answer = (event_no_slot && event_verdict == COMMIT_HELD) ? COMMIT_LATE
                                                                         : event_verdict;
 
-  // Flush point: one past the highest held position, at least B when detaching
+  // Flush point: one past the highest held or refused position, at least B
+  // when detaching
   always_comb begin
     flush_limit = ref_expected[event_index];
     for (int offset = 0; offset < WINDOW; offset++) begin
-      if (held_at(event_index, ref_expected[event_index] + seq_t'(offset))) begin
+      if (taken_at(event_index, ref_expected[event_index] + seq_t'(offset))) begin
         flush_limit = ref_expected[event_index] + seq_t'(offset) + 1'b1;
       end
     end
@@ -689,6 +701,7 @@ module cpr_stream_formal
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         ref_expected[stream] <= '0;
         ref_held[stream]     <= '0;
+        ref_refused[stream]  <= '0;
         ref_force[stream]    <= '0;
       end
       ref_flush_running <= 1'b0;
@@ -726,6 +739,9 @@ module cpr_stream_formal
         ref_held[event_index][window_index_t'(event_seq)] <= 1'b1;
         ref_slot[event_index][window_index_t'(event_seq)] <= event_slot;
       end
+      if (event_commit && event_verdict == COMMIT_HELD && event_no_slot) begin
+        ref_refused[event_index][window_index_t'(event_seq)] <= 1'b1;
+      end
       if (event_commit && event_verdict == COMMIT_OVERRUN) begin
         ref_force[event_index] <= event_seq + 1'b1;
       end
@@ -733,6 +749,7 @@ module cpr_stream_formal
       if (event_release) begin
         ref_expected[event_index]                              <= release_head + 1'b1;
         ref_held[event_index][window_index_t'(release_head)] <= 1'b0;
+        ref_refused[event_index][window_index_t'(release_head)] <= 1'b0;
         if (ref_flush_running && stream_index_t'(ref_flush_stream) == event_index
             && !seq_before(release_head + 1'b1, ref_flush_point)) begin
           ref_flush_running <= 1'b0;
@@ -751,6 +768,7 @@ module cpr_stream_formal
           if (shadow_route[stream].attached && !active_route[stream].attached) begin
             ref_expected[stream] <= boundary;
             ref_held[stream]     <= '0;
+            ref_refused[stream]  <= '0;
             ref_force[stream]    <= boundary;
           end
         end
@@ -992,10 +1010,12 @@ module cpr_stream_formal
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (!live(stream_index_t'(stream))) begin
           assert (ref_held[stream] == '0);
+          assert (ref_refused[stream] == '0);
         end
+        assert ((ref_held[stream] & ref_refused[stream]) == '0);
         for (int position = 0; position < WINDOW; position++) begin
           if (armed && active_route[stream].attached && !shadow_route[stream].attached
-              && ref_held[stream][position]) begin
+              && (ref_held[stream][position] || ref_refused[stream][position])) begin
             assert (seq_before(held_seq(stream_index_t'(stream), window_index_t'(position)),
                                boundary));
           end
@@ -1053,7 +1073,7 @@ module cpr_stream_formal
           assert (ref_force[stream] <= g + 1'b1);
         end
         for (int position = 0; position < WINDOW; position++) begin
-          if (ref_held[stream][position]) begin
+          if (ref_held[stream][position] || ref_refused[stream][position]) begin
             assert (held_seq(stream_index_t'(stream), window_index_t'(position)) <= g);
           end
         end
@@ -1073,6 +1093,7 @@ module cpr_stream_formal
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         assert (dut.u_context.next_expected[stream] == ref_expected[stream]);
         assert (dut.u_context.held[stream] == ref_held[stream]);
+        assert (dut.u_context.refused[stream] == ref_refused[stream]);
         assert (dut.u_context.force_point[stream] == ref_force[stream]);
         assert (dut.u_context.below_force[stream]
                 == seq_before(ref_expected[stream], ref_force[stream]));
@@ -1183,11 +1204,11 @@ module cpr_stream_formal
 
       // Strengthening: window, flush point and route of every held position
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        if (ref_held[stream] != '0) begin
+        if ((ref_held[stream] | ref_refused[stream]) != '0) begin
           assert (live(stream_index_t'(stream)));
         end
         for (int position = 0; position < WINDOW; position++) begin
-          if (ref_held[stream][position]) begin
+          if (ref_held[stream][position] || ref_refused[stream][position]) begin
             assert (route_for(stream_index_t'(stream),
                               held_seq(stream_index_t'(stream), window_index_t'(position))).attached);
           end
@@ -1241,6 +1262,8 @@ module cpr_stream_formal
   always_ff @(posedge clk) begin
     if (checks_on) begin
       cover (answer_valid[0] && !answer_fill[0]);
+      cover (event_commit && event_no_slot && event_verdict == COMMIT_HELD);
+      cover (event_release && refused_at(event_index, release_head));
       cover (commit_answer[0] && commit_result[0] == COMMIT_LATE);
       cover (commit_answer[1] && commit_result[1] == COMMIT_DUPLICATE);
       cover (commit_answer[0] && commit_result[0] == COMMIT_OVERRUN);
