@@ -331,7 +331,7 @@ module cpr_stream_check
   // design. A position is never both held and refused, a mark stays in the
   // window, is set only by such a commit, makes its head leave as a fill, and
   // is clear after the release of its position.
-  seq_t                   refused_seq      [NUM_STREAMS][WINDOW];
+  seq_t                   refused_seq          [NUM_STREAMS][WINDOW];
   logic                   refused_commit;
   logic [NUM_STREAMS-1:0] overlap_fault;
   logic [NUM_STREAMS-1:0] refused_window_fault;
@@ -375,7 +375,7 @@ module cpr_stream_check
   // The mark is set by a commit without a slot whose row is held, and by
   // nothing else. It is cleared by the release of its position and by the arm
   // that attaches its stream, and by nothing else.
-  logic          [     WINDOW-1:0] refused_before     [NUM_STREAMS];
+  logic          [     WINDOW-1:0] refused_before[NUM_STREAMS];
   logic          [NUM_STREAMS-1:0] mark_set;
   logic          [NUM_STREAMS-1:0] mark_released;
   logic          [NUM_STREAMS-1:0] mark_reset;
@@ -409,8 +409,8 @@ module cpr_stream_check
 
     assert property (@(posedge clk) disable iff (!rst_n)
         running_before |-> refused[stream] == expected_marks)
-    else $error("stream %0d refused marks %h, expected %h", stream, refused[stream],
-                expected_marks);
+    else
+      $error("stream %0d refused marks %h, expected %h", stream, refused[stream], expected_marks);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         running_before && mark_released[stream] && !mark_reset[stream]
