@@ -915,7 +915,7 @@ entry not valid                            lookup           unrouted
 more than J ahead of G                     lookup           sequence error
 no slot within the admission bound         input            no slot
 behind NE, or at a decided position        lookup, commit   late
-position already held                      lookup, commit   duplicate
+position already held or refused           lookup, commit   duplicate
 beyond the window                          commit           overrun
 released to a disabled output              output           discarded
 =========================================  ===============  ===========
@@ -924,7 +924,8 @@ A packet without a slot is counted when its admission bound ends. Its
 classification at commit (section 8.1) adds no count, so the late, duplicate
 and overrun counters count only packets that were not counted as no slot.
 The discarded counter also counts fills discarded at a disabled output. The
-fills counter counts fill packets sent on an enabled output. Late commits,
+fills counter counts fill packets sent on an enabled output, among them the
+fill that replaces a packet counted as no slot (section 8.4). Late commits,
 refused commit and flush commands, and completed flushes have counters of
 their own. Every counter is 32 bits and saturates at 0xFFFFFFFF. A counter can
 advance by up to four in one cycle. A write to a counter clears its bytes with
