@@ -39,11 +39,14 @@ reset and says nothing beyond it. A cover task passes when every cover
 statement is reached within the stated number of cycles from reset, and a
 reach task when its trace is found within them.
 
-The last whole run of `make formal` took 11 minutes 19 seconds of wall
-time with FORMAL_JOBS=3 on the shared 8-core build machine (34 minutes of
-processor time) and ended with 16 passed, 0 failed and stream_prove as its
-one known failure. A proof is stopped after 2,500 s and then counts as
-failed. The run times in the table are from that run.
+The last whole run, formal/run.sh with FORMAL_JOBS=2 after the refused
+marks of the stream unit were added, took 33 minutes 22 seconds of wall time
+on the shared 8-core build machine while simulations ran beside it (34
+minutes of processor time) and ended with 16 passed, 0 failed and
+stream_prove as its one known failure. The run before it, with
+FORMAL_JOBS=3 on a quieter machine, took 11 minutes 19 seconds. A proof is
+stopped after 2,500 s and then counts as failed. The run times in the table
+are from the last run.
 
 .. list-table::
    :header-rows: 1
@@ -59,19 +62,19 @@ failed. The run times in the table are from that run.
      - stream unit, sections 4.2 and 4.3
      - smtbmc, yices
      - unbounded, k-induction with k = 2
-     - 403 s
+     - 404 s
      - undecided at the 400 s limit, known failure
    * - stream_bmc
      - stream commit answers, early check, flushes and attach, section 4.5
      - abc bmc3
      - bounded, 10 cycles
-     - 23 s
+     - 32 s
      - pass
    * - stream_cover
      - stream reachability, section 4.4
      - smtbmc, bitwuzla
      - cover, 15 cycles
-     - 80 s
+     - 102 s
      - pass
    * - freelist_prove
      - free list, section 3
@@ -89,74 +92,74 @@ failed. The run times in the table are from that run.
      - slot conservation, section 7
      - abc bmc3
      - bounded, 18 cycles
-     - 204 s
+     - 639 s
      - pass
    * - core_order
      - consecutive output of the watched stream, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 79 s
+     - 83 s
      - pass
    * - core_drop
      - late and duplicate packets never released or sent, section 7
      - abc bmc3
      - bounded, 20 cycles
-     - 168 s
+     - 426 s
      - pass
    * - core_fill
      - fill decision within T x TICK + 8 cycles of t_due, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 113 s
+     - 160 s
      - pass
    * - core_reach
      - covers of section 7.3 in one trace
      - abc bmc3
      - reach within 20 cycles
-     - 41 s
+     - 54 s
      - pass, trace found
    * - core_order_reach
      - two consecutive headers of the watched stream at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 62 s
+     - 71 s
      - pass, trace found
    * - core_fill_reach
      - first beat of the fill of s at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 42 s
+     - 55 s
      - pass, trace found
    * - core_drop_reach
      - tagged header written to the output FIFO, section 7.3
      - abc bmc3
      - reach within 20 cycles
-     - 27 s
+     - 32 s
      - pass, trace found
    * - core_epoch
      - arming, release route and epoch, header rewrite, section 8
      - abc bmc3
      - bounded, 21 cycles
-     - 140 s
+     - 202 s
      - pass
    * - core_move
      - the same across a move or detach, section 8
      - abc bmc3
      - bounded, 22 cycles
-     - 439 s
+     - 1,470 s
      - pass
    * - core_move_reach
      - header written after a commit that moves the watched stream, section
        8.3
      - abc bmc3
      - reach within 22 cycles
-     - 69 s
+     - 81 s
      - pass, trace found
    * - epoch_fill
      - fill decision of the earliest hole at T = 1, section 8
      - abc bmc3
      - bounded, 20 cycles
-     - 114 s
+     - 160 s
      - pass
 
 None of the five core properties is proved unbounded. Their bounded runs
@@ -361,11 +364,13 @@ The cover task leaves out the assertions and uses fixed settings (L, T and
 prescaler 1, B = 1), sequence numbers below 16 and fixed slots. It asks for a
 held release answer, a late, a duplicate and an overrun commit answer, an
 accepted flush, a table swap, a commit without a slot that marks its
-position refused, and the release event of a refused head. The held release answer is first reached at
-cycle 14 from reset. A fill release answer was also asked for, but a run of
-nine minutes did not reach it within 16 cycles, so it is not part of the
-task (section 6). The task runs with smtbmc and bitwuzla. With yices it took
-379 s on an idle machine and ran past its 480 s limit on a loaded one.
+position refused, and the release event of a refused head. The held release
+answer is first reached at cycle 14 from reset, the mark at cycle 8 and the
+release event of a refused head at cycle 12. A fill release answer of a
+decided head was also asked for, but a run of nine minutes did not reach it
+within 16 cycles, so it is not part of the task (section 6). The task runs
+with smtbmc and bitwuzla. With yices it took 379 s on an idle machine and ran
+past its 480 s limit on a loaded one.
 
 4.5 Bounded run
 ---------------
