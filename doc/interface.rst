@@ -1236,6 +1236,9 @@ The specification has the following limitations.
   consistent headers are sequence errors and are dropped. Their positions are
   filled.
 - Packets inside the block at a reset are lost without a count.
+- A packet refused a slot marks its position refused, so a copy of it sent
+  again later is dropped as a duplicate, even when a slot is free by then,
+  and the position leaves as a fill (section 8.4).
 
 20 Protocol model results
 =========================
