@@ -16,9 +16,10 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from cpr_model import (COUNTER_NAMES, INFINITY, LOOKUP_MAX, NUM_PORTS,  # noqa: E402
-                       PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STREAM_CAP, SIZE_BYTES,
-                       WINDOW, Model, Results)
-from cpr_packet import StimulusError, parse_log, parse_stimulus, unwrap  # noqa: E402
+                       NUM_SLOTS, PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STREAM_CAP,
+                       SIZE_BYTES, WINDOW, Model, Results)
+from cpr_packet import (StimulusError, parse_log, parse_stimulus, signed32,  # noqa: E402
+                        unwrap)
 
 CYCLE_HZ = 64e6
 
@@ -39,6 +40,12 @@ FIRST_FILL_CYCLES = 24
 RECOVERY_BACKLOG      = 4    # lag of a stream from before the stall
 RECOVERY_HELD         = 3    # displaced packets held on top of the window share
 RECOVERY_SLICES       = 6    # slices in which the displaced packets arrive late
+RECOVERY_RELEASED     = 11   # slots of the output released and not yet free (e)
+RECOVERY_LOAD_LAG     = 4    # largest mean lag of the load without a stall (b_s)
+RECOVERY_ADMIT        = 64
+# A slot of another output counts from the header of its packet to this many
+# cycles after its last output beat, which covers the read and the free queue
+SLOT_FREE_SLACK       = 64
 # A release may run ahead of its first output beat by the packet on the wire
 # and the one being read, plus the presentation window
 RELEASE_AHEAD_PACKETS = 2
@@ -189,23 +196,88 @@ def longest_stall(model):
     return best
 
 
-def recovery_bound(streams, slice_cycles, beats, stall_cycles, stream_cap, output_cap):
-    """t_rec and its terms, or the reason why no bound applies."""
+def recovery_bound(streams, slice_cycles, beats, stall_cycles, caps, others, displacement,
+                   lag, admit):
+    """t_rec of the Interface Specification, section 7.4, and its terms, and
+    the conditions of that section that do not hold (empty when it applies)."""
+    stream_cap, output_cap = caps
     per_packet = beats + 1
     busy = streams * per_packet
     if slice_cycles <= busy:
-        return None, (f"S (P + 1) = {busy} cycles is not below P_s = {slice_cycles:.1f}, "
-                      "so the lag never falls")
+        return None, "", [f"1: S (P + 1) = {busy} cycles is not below P_s = {slice_cycles:.1f}"]
     rate = busy * slice_cycles / (slice_cycles - busy)
     backlog = math.ceil(stall_cycles / slice_cycles) + RECOVERY_BACKLOG
     overrun_end = max(0, backlog - WINDOW + 1) * rate
     held = math.ceil((WINDOW + 1) * busy / slice_cycles) + RECOVERY_HELD
+    released = RECOVERY_RELEASED
+    cap_lag = (output_cap - 1 - released) // streams
+    refusal_end = max(0, backlog - cap_lag) * rate
+    bound = max(overrun_end + RECOVERY_SLICES * slice_cycles, refusal_end)
     terms = (f"S {streams}, P_s {slice_cycles:.1f}, P {beats}, t_s {stall_cycles}, "
-             f"R {rate:.0f}, b_0 {backlog}, t_1 {overrun_end:.0f}, H {held}")
-    if streams * held > output_cap or held > stream_cap:
-        return None, (f"no bound, S x H = {streams * held} against OUTPUT_CAP {output_cap} "
-                      f"and H = {held} against STREAM_CAP {stream_cap} ({terms})")
-    return overrun_end + RECOVERY_SLICES * slice_cycles, terms
+             f"R {rate:.0f}, b_0 {backlog}, t_1 {overrun_end:.0f}, H {held}, e {released}, "
+             f"b_c {cap_lag}, t_2 {refusal_end:.0f}, O {others}")
+    unmet = []
+    if streams * RECOVERY_LOAD_LAG + released >= output_cap:
+        unmet.append(f"2: S x b_s + e = {streams * RECOVERY_LOAD_LAG + released} is not below "
+                     f"OUTPUT_CAP {output_cap}")
+    if held + 1 >= stream_cap:
+        unmet.append(f"3: H + 1 = {held + 1} is not below STREAM_CAP {stream_cap}")
+    if output_cap + others >= NUM_SLOTS:
+        unmet.append(f"4: OUTPUT_CAP + O = {output_cap + others} is not below {NUM_SLOTS}")
+    if displacement >= lag:
+        unmet.append(f"5: displacement {displacement} is not below L = {lag}")
+    if admit < RECOVERY_ADMIT:
+        unmet.append(f"6: ADMIT {admit} is below {RECOVERY_ADMIT} cycles")
+    return bound, terms, unmet
+
+
+def other_slots(model, streams):
+    """Most slots that packets of the other outputs can own at one time: each
+    from its header to SLOT_FREE_SLACK cycles after its last output beat, or
+    to its latest commit when it was not sent."""
+    events = []
+    for packet in model.packets:
+        routes = packet.fate.get("routes", [])
+        if packet.header_cycle is None or not routes or \
+                any(stream in streams for _, stream in routes):
+            continue
+        end = packet.fate["commit"][1] if "commit" in packet.fate else packet.last_cycle
+        where = packet.fate.get("emitted")
+        if where is not None:
+            stream, position = where
+            run = model.last_armed(model.period_at(packet.header_cycle), stream,
+                                   packet.fate["lookup"][1])
+            outputs = run.outputs.get(position) if run is not None else None
+            if outputs:
+                end = outputs[0].last + SLOT_FREE_SLACK
+        events.append((packet.header_cycle, 1))
+        events.append((end + 1, -1))
+    events.sort()
+    best = count = 0
+    for _, change in events:
+        count += change
+        best = max(best, count)
+    return best
+
+
+def largest_displacement(model, streams):
+    """Largest number of positions by which a packet of the output's streams
+    follows a later sequence of its stream at the inputs."""
+    newest = {}
+    largest = 0
+    for packet in sorted(model.packets, key=lambda p: (p.header_cycle or 0, p.port)):
+        if packet.header_cycle is None:
+            continue
+        for _, stream in packet.fate.get("routes", []):
+            if stream not in streams:
+                continue
+            if stream in newest:
+                largest = max(largest, signed32(newest[stream] - packet.seq))
+                if signed32(packet.seq - newest[stream]) > 0:
+                    newest[stream] = packet.seq
+            else:
+                newest[stream] = packet.seq
+    return largest
 
 
 class SlotCount:
@@ -321,8 +393,11 @@ def measure_recovery(model, results, stim_path):
     period = model.period_at(ready)
     stream_cap = model.register_low(period, REG_STREAM_CAP, stall_first, ready)
     output_cap = model.register_low(period, REG_OUTPUT_CAP, stall_first, ready)
-    bound, terms = recovery_bound(len(streams), slice_cycles, beats, stall_cycles,
-                                  stream_cap, output_cap)
+    admit = model.register_low(period, REG_ADMIT, stall_first, ready)
+    bound, terms, unmet = recovery_bound(
+        len(streams), slice_cycles, beats, stall_cycles, (stream_cap, output_cap),
+        other_slots(model, streams), largest_displacement(model, streams),
+        period.config["lag"], admit)
 
     dropped = set()
     for packet, _, _, _ in model.drops:
@@ -364,8 +439,7 @@ def measure_recovery(model, results, stim_path):
     for packet in rest[:10]:
         results.note(f"recovery: {packet.name()} dropped after output {port} was ready, "
                      f"no rule surely met at the ports")
-    # A cycle from which the stimulus expects no drop is reported only,
-    # because no bound holds at the reset caps
+    # A cycle from which the stimulus expects no drop is reported only
     with open(stim_path) as handle:
         for line in handle:
             match = re.search(r"check: output (\d+) recovered from cycle (\d+)", line)
@@ -373,8 +447,11 @@ def measure_recovery(model, results, stim_path):
                 cycle = int(match.group(2))
                 late = sum(1 for p in after_packets if p.header_cycle >= cycle)
                 results.measures[f"{name}, drops from cycle {cycle}"] = late
-    if bound is None:
-        results.measures[f"{name}, bound t_rec"] = terms
+    # The bound is the point of these tests, so a run outside its conditions fails
+    if bound is None or unmet:
+        results.measures[f"{name}, bound t_rec"] = f"not applicable ({terms})"
+        results.fail(f"recovery: the bound of the Interface Specification, section 7.4, "
+                     f"does not apply, condition " + "; ".join(unmet))
         return port
     results.measures[f"{name}, bound t_rec"] = f"{bound:.0f} cycles ({terms})"
     if results.check(load_end >= ready + bound,

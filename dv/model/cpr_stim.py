@@ -49,6 +49,11 @@ DIRECTED_GAPS = (10, 20, 30, 40)
 # Reserved bits of header bytes 1 to 3, byte 1 in bits 23:16
 RESERVED_MASK = 0xF0C0FC
 
+# Admission bound of the stall tests, the least that the recovery bound
+# allows. At the reset bound no packet of the stalled output is refused a slot
+# once it is ready again, so refused positions would not meet the recovery.
+STALL_ADMIT = 64
+
 # Cycles reserved after reset for the table clear, the table writes and the
 # first commit. Traffic starts after it.
 SETUP_CYCLES = 3000
@@ -542,7 +547,7 @@ def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
     stim = Stimulus("corner_stall", seed, f"Output 3 not ready for {stall} cycles while the "
                     "other three carry the load of target 1.")
     boundary = 0x30000
-    start = start_run(stim, load_routes(), boundary, lag=8, jump=8, admit=64, output_cap=64)
+    start = start_run(stim, load_routes(), boundary, admit=STALL_ADMIT)
     plan = plan_load(stim, start, per_input // 16, boundary)
     end = emit(stim, plan)
     stim.ready(start + 20000, 3, "off")
@@ -567,7 +572,7 @@ def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
 
     probe = in_order(tail, after, 9) + 25000
     # Probe: 8 streams of output 3 hold 7 packets each behind a hole, 56 of
-    # the output cap of 64, while the other streams run in order
+    # the output cap of 96, while the other streams run in order
     skip = {(s, g, after + 9) for s, g in probe_streams}
     end = in_order(probe, after + 9, 8, skip)
     end = in_order(end + 3000, after + 17, 9)
@@ -576,13 +581,15 @@ def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
 
 
 def scenario_review_r5_stall(seed=69, per_input=4800, stall=50000, gaps=0,
-                             name="review_r5_stall"):
+                             name="review_r5_stall", **config):
     """The stalled output of corner_stall must recover to no drops once it
-    has caught up, with the caps at their reset values."""
+    has caught up. LAG, TIMEOUT and the caps keep their reset values unless
+    config names them (lag, jump, timeout, stream_cap, output_cap)."""
     stim = Stimulus(name, seed, f"Output 3 not ready for {stall} cycles under "
                     "load; its streams must recover to no drops.")
     boundary = 0x38000
-    start = start_run(stim, load_routes(), boundary, lag=8, jump=8, admit=64)
+    config.setdefault("admit", STALL_ADMIT)
+    start = start_run(stim, load_routes(), boundary, **config)
     plan = plan_load(stim, start, per_input // 16, boundary)
     end = emit(stim, plan, gaps=gaps)
     stim.ready(start + 20000, 3, "off")
