@@ -1531,9 +1531,7 @@ def arrival_causes(predictor):
                 if run.start <= arrival.position else None
             held = entry is not None and any(x is arrival for _, _, x in entry.outcomes)
             only = held and all(x is arrival for kind, _, x in entry.outcomes if kind != "absent")
-            if arrival.slot_sure and entry is not None and not held:
-                names.add("no slot")
-            elif arrival.framing:
+            if arrival.framing:
                 names.add("malformed")
                 # The slot grant is judged before framing
                 if arrival.slot_risk:

@@ -543,6 +543,32 @@ def scenario_corner_duplicate_held(seed=44):
     return stim
 
 
+def scenario_corner_refused(seed=75):
+    stim = Stimulus("corner_refused", seed, "Positions refused a slot at a stream cap of one: "
+                    "a refused head leaves as a fill long before its timeout, and the same "
+                    "sequence offered again is a duplicate, then late.")
+    boundary = 0x900
+    start = start_run(stim, [(0, 0, 0, 0, 0x4400), (1, 0, 1, 1, 0x4401)], boundary,
+                      lag=4, jump=4, timeout=100, admit=200, stream_cap=1)
+    full_pace(stim, start - 20, gaps=(0, 0, 0, 0))
+    gap = 300
+    # The driver stream moves G, so the hole at the boundary is due after
+    # four slices and expires 6,400 cycles later, after the end of the log
+    for index in range(16):
+        stim.packet(start + index * gap, 1, 1, 0, boundary + index)
+
+    # boundary + 1 takes the one slot of stream 0 behind the hole
+    stim.packet(start, 0, 0, 0, boundary + 1)
+    stim.packet(start + gap, 0, 0, 0, boundary + 2)
+    stim.packet(start + 3 * gap, 2, 0, 0, boundary + 2)
+    stim.packet(start + 4 * gap, 0, 0, 0, boundary)
+    for index in range(3, 10):
+        stim.packet(start + (4 + index) * gap, 0, 0, 0, boundary + index)
+    stim.packet(start + 14 * gap, 3, 0, 0, boundary + 2)
+    finish(stim, start + 17 * gap)
+    return stim
+
+
 def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
     stim = Stimulus("corner_stall", seed, f"Output 3 not ready for {stall} cycles while the "
                     "other three carry the load of target 1.")
@@ -1333,6 +1359,7 @@ SCENARIOS = {
     "corner_late_commit": scenario_corner_late_commit,
     "corner_fill_then_packet": scenario_corner_fill_then_packet,
     "corner_duplicate_held": scenario_corner_duplicate_held,
+    "corner_refused": scenario_corner_refused,
     "corner_stall": scenario_corner_stall,
     "review_r5_stall": scenario_review_r5_stall,
     "review_r5_stall_gaps": scenario_review_r5_stall_gaps,
