@@ -617,6 +617,21 @@ COVER = {
 }
 
 
+def measure_refused(model, results):
+    """Fills sent before the earliest timeout of their position, which only a
+    refused position allows in a run without overruns and flushes."""
+    early = []
+    for run, position, output, _, _ in model.fill_records:
+        timeout = model.expiry_window(model.period_at(output.first), run, position)[0]
+        if output.first < timeout:
+            early.append((output, timeout))
+    results.measures["fills sent before the earliest timeout of their position"] = \
+        ", ".join(f"{output.name()} ({timeout - output.first:.0f} cycles early)"
+                  for output, timeout in early) or "none"
+    results.check(len(early) >= 2, f"refused: {len(early)} fills sent before their timeout, "
+                  f"the two refused positions expected")
+
+
 def measure_load(model, results):
     """No drop and no fill under load."""
     results.check(not model.drops, lambda: f"load: {len(model.drops)} packets dropped")
@@ -626,6 +641,7 @@ def measure_load(model, results):
 RECOVERY_TESTS = ("corner_stall", "review_r5_stall", "review_r5_stall_gaps")
 
 TARGETS = {
+    "corner_refused": measure_refused,
     "load_256": measure_load,
     "load_512": measure_load,
     "load_256_full": measure_load,
