@@ -167,22 +167,36 @@ it. The open outcomes are bounded as follows:
   held (section 17).
 - A packet may lose its slot only when the slots that can be held while it
   asks reach the stream cap, the output cap or the buffer. Its position is
-  then open between the packet and a fill (sections 5 and 11). A refused
+  then open between the packet and a fill (sections 5, 8.4 and 11). A refused
   packet that ends correctly is still committed without a slot. Beyond the
-  window it overruns and moves the force point like any other overrun,
-  inside it the position stays a hole, and in every case it counts only as
-  no slot (sections 5, 8.1 and 13). A slot counts
+  window it overruns and moves the force point like any other overrun.
+  Inside it, when it commits first to a free position that is not decided,
+  it marks the position refused, and the fill may leave from its commit on
+  without waiting for the timeout. In every case it counts only as no slot
+  (sections 5, 8.1 and 13). A slot counts
   from the header of its packet until the latest return to the free list,
   which is the commit window for a dropped packet and the last beat of the
   latest release for a held one. The latest release counts every cycle in
   which the stimulus may hold tready low, so a slot behind a stalled output
   counts until the stall ends.
-- A packet that may lose its slot leaves a possible hole, which holds the
-  packets behind it until the latest fill decision and so raises the counts
-  of later requests. The model therefore repeats the stream pass with the
-  packets flagged so far until no further packet is flagged, at most 16
-  times. The first packet that is truly refused is flagged by then, because
-  its count includes every refusal before it.
+- The packet that surely commits first to a position, before its earliest
+  fill decision, decides it whether or not it has a slot: the position is
+  held by it or refused, and every other packet for it is a duplicate (or
+  late once the fill has left). The position is then releasable from that
+  packet's latest commit, so the entry is open only between that packet and
+  a fill (section 8.4).
+- A packet that may lose its slot can change the release windows of the
+  packets behind it and so the counts of later requests. The model therefore
+  repeats the stream pass with the packets flagged so far until no further
+  packet is flagged, at most 16 times. The first packet that is truly
+  refused is flagged by then, because its count includes every refusal
+  before it.
+- A packet is surely refused when the slots surely held at its stream, its
+  output or in the buffer stay at the cap through its whole admission bound.
+  A packet surely held with a slot counts from its latest commit to its
+  earliest release. When such a packet commits first to its position, the
+  entry is a fill and not open. The model finds these after the flagging
+  has settled and walks the streams once more.
 - An overrun is decided against the head at the commit, bounded by the
   earliest and latest release of position s - W. Positions below the force
   point are decided in the commit window of the overrunning packet
@@ -241,7 +255,25 @@ pkt, line         input packet index and stimulus line of a real packet
 ================  ================================================
 
 The compare prints ``predict: N entries, K open`` so that a test whose list
-is mostly open can be seen.
+is mostly open can be seen. The tests whose lists are widest are listed
+below, from make test. Their entries are open where the slot bound of section
+2.2 cannot decide whether a packet got its slot. Most of load_256_full is
+open although it drops nothing, because its inputs run back to back and the
+bound counts every slot that may be held while a packet asks.
+
+====================  =======  ============
+Test                  Entries  Open entries
+====================  =======  ============
+load_256_full         16,000   15,710
+admission             960      715
+malformed_mix         3,074    2,174
+flush_meets_arm       2,502    821
+corner_stall          14,464   2,773
+review_r5_stall       19,200   2,822
+review_r5_stall_gaps  19,200   2,822
+target1_short         8,000    0
+target4_short         50,887   0
+====================  =======  ============
 
 2.4 Compare
 -----------
@@ -299,9 +331,16 @@ lookup until the last beat of its output, or until its commit when it is
 dropped. A slot refusal (no slot) is accepted only where this bound reaches
 the stream cap, the output cap or the buffer size within the admission bound.
 A refused packet that ends correctly is still classified at its commit. Its
-possible overrun moves the force point as any other does, so that fills
-before the timeout are accepted only below it, and it takes the no slot cause
-alone in the assignment of causes to the counters. A packet surely overran
+possible overrun moves the force point as any other does, and it takes the no
+slot cause alone in the assignment of causes to the counters. Inside the
+window it may mark its position refused, so a fill before the timeout is
+accepted below the force point or from the earliest commit of a packet of the
+position that may have been refused a slot, and any other packet for that
+position may then be a duplicate, or late once the fill has left. A packet
+that surely committed first and before the earliest decision decides its
+position with or without a slot. Another packet sent for that position is a
+mismatch, and the position is releasable from that packet's latest commit,
+so it must leave by the end of the log. A packet surely overran
 when it was not sent and its position is W or more past the first position
 of its stream whose first output beat comes later than the release lead
 above after its commit. With or without a slot it then moved F past its
@@ -369,10 +408,14 @@ corner_wrap                holes straddling the 2^32 wrap, held and late arrival
 corner_late_commit         commit with N behind G under load, armed at G + 1 and counted        corner case
 corner_fill_then_packet    arrivals stepped across the fill decision window                     corner case, R4
 corner_duplicate_held      duplicate while its original is held, and after it left              corner case
+corner_refused             stream cap of one: two positions refused a slot, the refused head    corner case
+                           sent as a fill long before its timeout, a copy of a refused
+                           position a duplicate and a later one late
 corner_stall               output 3 not ready for 50,000 cycles, the other outputs without      corner case, R5
-                           drop or fill, slot accounting and recovery (section 5.1)
-review_r5_stall            as corner_stall with caps at reset values, recovery of output 3      R5
-                           (section 5.1)
+                           drop or fill, recovery within t_rec (section 5.1), then 8 streams
+                           holding 7 packets each behind a hole
+review_r5_stall            output 3 not ready for 50,000 cycles under the load of target 1,     R5
+                           recovery within t_rec (section 5.1)
 malformed_mix              every malformed kind and the input fill flag mixed into load         framing, R9
 admission                  admission-bound drops at a stalled output, filled later              no slot
 caps                       stream cap and output cap reached behind holes                       caps
@@ -452,57 +495,73 @@ least one packet of every stream of the output followed the last drop. A
 packet that was not sent and whose position never left may still be held
 when the log ends, so it is reported apart and not counted as a drop.
 
-The compare also computes the terms of the recovery bound t_rec of the
-Campobasso-PR Interface Specification, section 7.4, from the run. S is taken
-from the routes, P_s from the packets of the output's streams offered during
-the stall, P from the run size, t_s from the stall and the caps from the
-registers.
+The compare computes the recovery bound t_rec of the Campobasso-PR Interface
+Specification, section 7.4, and its terms from the run. S is taken from the
+routes, P_s from the packets of the output's streams offered during the
+stall, P from the run size, t_s from the stall, and the caps, L and ADMIT
+from the registers. The compare also checks the six conditions of that
+section. O, the slots owned by packets of the other outputs, is bounded from
+the log by counting each such packet from its header to 64 cycles after its
+last output beat. The displacement is the largest number of positions by
+which a packet of the output's streams follows a later sequence of its stream
+at the inputs.
 
-The pass rules depend on the caps. Where S x H is at most OUTPUT_CAP and H is
-at most STREAM_CAP the bound applies, and the test fails when the last drop
-comes later than t_rec after the output is ready, when drops do not stop, or
-when the load ends before t_rec. At other caps the specification derives no
-bound. The figure is then reported, and the test checks what the
-specification promises at any caps: every drop is allowed by the rules of its
-sections 5, 7 and 8 (sections 2 and 3 of this plan), and no packet of another
-output is dropped or filled (invariant 5).
+A stall test fails when any of the following holds:
 
-The results of make test are listed below. All three tests run at caps where
-no bound applies, so the check against t_rec has not yet run on the design.
+- a condition of section 7.4 is not met, so the bound cannot be checked,
+- the load of the output ends before t_rec after the output is ready,
+- the last drop of the output comes later than t_rec after it is ready,
+- drops at the output do not stop,
+- a packet of another output is dropped, or a fill is sent on another output
+  (invariant 5).
 
-====================  =====================  =====================  =================
-Test                  Caps (stream, output)  Last drop after ready  Drops after ready
-====================  =====================  =====================  =================
-corner_stall          16, 64                 166,477 cycles         1,774
-review_r5_stall       16, 96                 92,201 cycles          1,306
-review_r5_stall_gaps  16, 96                 112,855 cycles         1,487
-====================  =====================  =====================  =================
+Every drop must also be allowed by the rules of sections 5, 7 and 8 of the
+specification (sections 2 and 3 of this plan). The bound check was shown to
+fail once, by the compare of review_r5_stall run against a deliberately
+wrong bound (t_1 alone, 63,821 cycles) in a copy of the model that is not
+kept. It reported the last drop, 68,412 cycles after ready, as beyond the
+bound.
+
+All three tests run at the reset values of LAG (4), JUMP (4), TIMEOUT
+(100 us), STREAM_CAP (16) and OUTPUT_CAP (96), with ADMIT = 64 cycles, the
+least that the bound allows. At the reset ADMIT of 1,024 cycles no packet of
+the stalled output is refused a slot once it is ready again, so the refused
+positions would not take part in the recovery. The results of make test are
+listed below.
+
+====================  ===============  ======================  =================
+Test                  t_rec            Last drop after ready   Drops after ready
+====================  ===============  ======================  =================
+corner_stall          77,268 cycles    68,574 cycles           1,151
+review_r5_stall       77,399 cycles    68,412 cycles           1,148
+review_r5_stall_gaps  77,399 cycles    68,412 cycles           1,148
+====================  ===============  ======================  =================
 
 In each test drops stopped, and the other outputs had no drop and no fill.
-S x H is 224 in each, from S = 16, P_s = 864 cycles and P = 32. The drops of
-corner_stall go on through its tail, in which output 3 stays at its cap of
-64 behind holes that wait for their timeout, and 124 of its packets are
-still held behind holes that never become due when the log ends.
+The bound is its second term t_2 in each, from S = 16, P_s = 864 cycles,
+P = 32 and b_c = 5. The bound of O from the log was 102 slots in
+review_r5_stall and 105 in corner_stall, against the 160 that condition 4
+leaves beside OUTPUT_CAP.
 
-5.2 Drops after the stall with input gaps
------------------------------------------
+5.2 Drops after the stall
+-------------------------
 
-review_r5_stall_gaps expected no drop at output 3 over the last fifth of its
-load. The specification gives no bound at the reset caps, so that
-expectation was not one of its rules, and the measurement of section 5.1
-replaces it. The compare classifies each drop of the stalled output after
-the stall by the first rule that it surely meets at the ports, in the order
-below. The counts were measured by make test (review_r5_stall_gaps).
+The compare classifies each drop of the stalled output after the stall by
+the first rule that it surely meets at the ports, in the order below. The
+counts were measured by make test. review_r5_stall and review_r5_stall_gaps
+gave the same counts, because the mid-packet gaps move last beats but not the
+headers of the paced load, and a refused position no longer waits for its
+timeout.
 
-=================================================  ===========  =====
-Rule surely met                                    Sections     Drops
-=================================================  ===========  =====
-overrun, beyond the window at its commit           7.4 and 8.1  1,090
-no slot, a cap reached in its admission bound      5 and 11     304
-late, below the force point of an earlier overrun  7.3 and 8.1  89
-late, position decided before its commit           7.2 and 8.1  2
-none at the ports, allowed by the timing windows                2
-=================================================  ===========  =====
+=================================================  ===========  ===============  ============
+Rule surely met                                    Sections     review_r5_stall  corner_stall
+=================================================  ===========  ===============  ============
+overrun, beyond the window at its commit           7.4 and 8.1  1,071            1,072
+no slot, a cap reached in its admission bound      5 and 11     32               24
+late, below the force point of an earlier overrun  7.3 and 8.1  45               55
+late, position decided before its commit           7.2 and 8.1  0                0
+none at the ports, allowed by the timing windows                0                0
+=================================================  ===========  ===============  ============
 
 A packet is beyond the window when its position is W or more past the first
 position of its stream whose first output beat comes later than two packets
@@ -514,21 +573,6 @@ stream fill it, each counted from its last input beat until 32 ready cycles
 before its last output beat, which covers the output FIFO and the read
 pipeline. A position is decided when its expiry window or the fill sent for
 it precedes the commit.
-
-The two drops that meet no rule at the ports were analysed by hand. The
-packet of stimulus line 11675 waited out its admission bound while 95 of the
-96 slots of output 3 were surely held, and the packets dropped at their
-commit, which hold a slot until then, are not in that count. The packet of
-stimulus line 12710 took its slot and was not sent, and its position was
-filled 7,000 cycles before its timeout. Every later packet of its stream
-that committed before that fill was held and sent. Only its own overrun can
-then have moved the force point past it, so it committed while the head
-still waited 16 positions behind it.
-
-Every drop is therefore called for by the rules of the specification, and
-the test passes. The last drop comes 20,654 cycles later than without gaps,
-because the gaps delay arrivals and lengthen the waits of the heads at their
-holes.
 
 6 Cover Points
 ==============
@@ -547,6 +591,7 @@ corner_wrap                a fill at sequence 0 and a late packet
 corner_late_commit         a commit armed as a late commit
 corner_fill_then_packet    a late packet after its fill
 corner_duplicate_held      a duplicate and a late copy
+corner_refused             two no-slot drops, a duplicate, a late packet and two fills
 corner_stall               slots refused at the stalled output
 malformed_mix              malformed packets counted
 admission                  no-slot drops and fills
@@ -581,5 +626,8 @@ The model does not check the following:
   range.
 - Packets held behind a hole that never becomes due when the log ends. They
   are reported as still held and not counted as lost.
+- How soon a refused head leaves. The model requires it to leave by the end
+  of the log, and corner_refused requires it to leave before the timeout of
+  its position, but no cycle bound is checked.
 - The cycle of commit completion, which is bounded by the APB transfers of
   the test only.
