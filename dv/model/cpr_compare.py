@@ -38,10 +38,8 @@ FIRST_FILL_CYCLES = 24
 
 # Recovery bound behind a stalled output, at a displacement of three
 RECOVERY_BACKLOG      = 4    # lag of a stream from before the stall
-RECOVERY_HELD         = 3    # displaced packets held on top of the window share
 RECOVERY_SLICES       = 6    # slices in which the displaced packets arrive late
 RECOVERY_RELEASED     = 11   # slots of the output released and not yet free (e)
-RECOVERY_LOAD_LAG     = 4    # largest mean lag of the load without a stall (b_s)
 RECOVERY_ADMIT        = 64
 # A slot of another output counts from the header of its packet to this many
 # cycles after its last output beat, which covers the read and the free queue
@@ -196,39 +194,83 @@ def longest_stall(model):
     return best
 
 
-def recovery_bound(streams, slice_cycles, beats, stall_cycles, caps, others, displacement,
-                   lag, admit):
-    """t_rec of the Interface Specification, section 7.4, and its terms, and
-    the conditions of that section that do not hold (empty when it applies)."""
-    stream_cap, output_cap = caps
-    per_packet = beats + 1
-    busy = streams * per_packet
+def recovery_bound(streams, slice_cycles, beats, stall_cycles, output_cap):
+    """t_rec of the Interface Specification, section 7.4, with its terms and
+    b_c, or None when the output has no spare rate (condition 1)."""
+    busy = streams * (beats + 1)
     if slice_cycles <= busy:
-        return None, "", [f"1: S (P + 1) = {busy} cycles is not below P_s = {slice_cycles:.1f}"]
+        return None, None, f"S (P + 1) = {busy} cycles, P_s = {slice_cycles:.1f}"
     rate = busy * slice_cycles / (slice_cycles - busy)
     backlog = math.ceil(stall_cycles / slice_cycles) + RECOVERY_BACKLOG
     overrun_end = max(0, backlog - WINDOW + 1) * rate
-    held = math.ceil((WINDOW + 1) * busy / slice_cycles) + RECOVERY_HELD
-    released = RECOVERY_RELEASED
-    cap_lag = (output_cap - 1 - released) // streams
+    cap_lag = (output_cap - RECOVERY_RELEASED) / streams - 1
     refusal_end = max(0, backlog - cap_lag) * rate
     bound = max(overrun_end + RECOVERY_SLICES * slice_cycles, refusal_end)
     terms = (f"S {streams}, P_s {slice_cycles:.1f}, P {beats}, t_s {stall_cycles}, "
-             f"R {rate:.0f}, b_0 {backlog}, t_1 {overrun_end:.0f}, H {held}, e {released}, "
-             f"b_c {cap_lag}, t_2 {refusal_end:.0f}, O {others}")
+             f"R {rate:.0f}, b_0 {backlog}, t_1 {overrun_end:.0f}, e {RECOVERY_RELEASED}, "
+             f"b_c {cap_lag:.2f}, t_2 {refusal_end:.0f}")
+    return bound, cap_lag, terms
+
+
+def recovery_conditions(streams, busy, slice_cycles, cap_lag, caps, lags, others,
+                        displacement, lag, admit):
+    """The conditions of section 7.4 that do not hold, as text."""
+    stream_cap, output_cap = caps
+    lag_sum, lag_max = lags
     unmet = []
-    if streams * RECOVERY_LOAD_LAG + released >= output_cap:
-        unmet.append(f"2: S x b_s + e = {streams * RECOVERY_LOAD_LAG + released} is not below "
-                     f"OUTPUT_CAP {output_cap}")
-    if held + 1 >= stream_cap:
-        unmet.append(f"3: H + 1 = {held + 1} is not below STREAM_CAP {stream_cap}")
+    if slice_cycles <= busy:
+        unmet.append(f"1: S (P + 1) = {busy} cycles is not below P_s = {slice_cycles:.1f}")
+    if lag_sum is None:
+        unmet.append("2 and 3: no load outside the stall and the recovery to measure a_k")
+    else:
+        if lag_sum / streams > cap_lag:
+            unmet.append(f"2: mean a {lag_sum / streams:.2f} is above b_c {cap_lag:.2f}")
+        if lag_max + 3 > stream_cap:
+            unmet.append(f"3: a_max + 3 = {lag_max + 3} is above STREAM_CAP {stream_cap}")
     if output_cap + others >= NUM_SLOTS:
         unmet.append(f"4: OUTPUT_CAP + O = {output_cap + others} is not below {NUM_SLOTS}")
     if displacement >= lag:
         unmet.append(f"5: displacement {displacement} is not below L = {lag}")
     if admit < RECOVERY_ADMIT:
         unmet.append(f"6: ADMIT {admit} is below {RECOVERY_ADMIT} cycles")
-    return bound, terms, unmet
+    return unmet
+
+
+def newest_lags(model, streams, windows):
+    """Largest sum over the streams and largest single value of a_k = n_k - NE_k
+    inside windows, or (None, None) when no event falls inside them. n_k is the
+    newest position whose header was taken and NE_k one past the newest
+    position whose first output beat was seen, which overstates a_k by the
+    releases not yet on the wire."""
+    events = []
+    starts = {}
+    for period in model.periods:
+        for stream in streams:
+            for run in period.runs.get(stream, []):
+                starts.setdefault(stream, run.start)
+                for packet in run.packets:
+                    if packet.header_cycle is not None:
+                        events.append((packet.header_cycle, 0, stream,
+                                       unwrap(packet.seq, run.start)))
+                for position, outputs in run.outputs.items():
+                    events.append((outputs[0].first, 1, stream, position))
+    events.sort()
+    newest = {stream: start - 1 for stream, start in starts.items()}
+    head = dict(starts)
+    total = 0
+    best_sum = best_max = None
+    for time, kind, stream, position in events:
+        before = newest[stream] - head[stream]
+        if kind == 0:
+            newest[stream] = max(newest[stream], position)
+        else:
+            head[stream] = max(head[stream], position + 1)
+        total += newest[stream] - head[stream] - before
+        if any(first <= time < last for first, last in windows):
+            best_sum = total if best_sum is None else max(best_sum, total)
+            value = newest[stream] - head[stream]
+            best_max = value if best_max is None else max(best_max, value)
+    return best_sum, best_max
 
 
 def other_slots(model, streams):
@@ -394,10 +436,29 @@ def measure_recovery(model, results, stim_path):
     stream_cap = model.register_low(period, REG_STREAM_CAP, stall_first, ready)
     output_cap = model.register_low(period, REG_OUTPUT_CAP, stall_first, ready)
     admit = model.register_low(period, REG_ADMIT, stall_first, ready)
-    bound, terms, unmet = recovery_bound(
-        len(streams), slice_cycles, beats, stall_cycles, (stream_cap, output_cap),
-        other_slots(model, streams), largest_displacement(model, streams),
-        period.config["lag"], admit)
+    bound, cap_lag, terms = recovery_bound(len(streams), slice_cycles, beats, stall_cycles,
+                                           output_cap)
+    # a_k is measured under the load without a stall: before it, and from t_rec
+    # to the end of that load, which the stimulus may mark before a probe
+    first_load = min(p.header_cycle for p in mine)
+    load_stop = INFINITY
+    with open(stim_path) as handle:
+        for line in handle:
+            match = re.search(r"check: output (\d+) load ends at cycle (\d+)", line)
+            if match and int(match.group(1)) == port:
+                load_stop = int(match.group(2))
+    windows = [(first_load, stall_first)]
+    if bound is not None:
+        windows.append((ready + bound, load_stop))
+    lags = newest_lags(model, streams, windows)
+    others = other_slots(model, streams)
+    unmet = recovery_conditions(len(streams), len(streams) * (beats + 1), slice_cycles,
+                                cap_lag, (stream_cap, output_cap), lags, others,
+                                largest_displacement(model, streams), period.config["lag"],
+                                admit)
+    if lags[0] is not None:
+        terms += f", sum of a_k {lags[0]}, a_max {lags[1]}"
+    terms += f", O {others}"
 
     dropped = set()
     for packet, _, _, _ in model.drops:

@@ -597,6 +597,7 @@ def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
         return int(time)
 
     probe = in_order(tail, after, 9) + 25000
+    stim.comment(f"check: output 3 load ends at cycle {tail}", 0)
     # Probe: 8 streams of output 3 hold 7 packets each behind a hole, 56 of
     # the output cap of 96, while the other streams run in order
     skip = {(s, g, after + 9) for s, g in probe_streams}
