@@ -499,12 +499,29 @@ The compare computes the recovery bound t_rec of the Campobasso-PR Interface
 Specification, section 7.4, and its terms from the run. S is taken from the
 routes, P_s from the packets of the output's streams offered during the
 stall, P from the run size, t_s from the stall, and the caps, L and ADMIT
-from the registers. The compare also checks the six conditions of that
-section. O, the slots owned by packets of the other outputs, is bounded from
-the log by counting each such packet from its header to 64 cycles after its
-last output beat. The displacement is the largest number of positions by
-which a packet of the output's streams follows a later sequence of its stream
-at the inputs.
+from the registers. It then checks the six conditions of that section from
+the ports, as listed below.
+
+=========  =====================================================================
+Condition  Measured as
+=========  =====================================================================
+1          S (P + 1) against P_s
+2          largest sum of a_k over the output's streams, against S x b_c
+3          largest single a_k, plus 3, against STREAM_CAP
+4          most slots that packets of the other outputs can own at one time,
+           each counted from its header to 64 cycles after its last output beat
+5          largest displacement of a packet behind a later sequence of its
+           stream at the inputs, against L
+6          ADMIT against 64 cycles
+=========  =====================================================================
+
+a_k = n_k - NE_k is measured under the load without a stall, which is before
+the stall and from t_rec after the output is ready to the end of the load
+(corner_stall marks that end in its stimulus, before its probe). n_k is the
+newest position of stream k whose header was taken, and NE_k is one past the
+newest position whose first output beat was seen. A release precedes its
+output beats, so this overstates a_k, and a condition that holds for the
+measured values holds for the true ones.
 
 A stall test fails when any of the following holds:
 
@@ -516,11 +533,12 @@ A stall test fails when any of the following holds:
   (invariant 5).
 
 Every drop must also be allowed by the rules of sections 5, 7 and 8 of the
-specification (sections 2 and 3 of this plan). The bound check was shown to
-fail once, by the compare of review_r5_stall run against a deliberately
-wrong bound (t_1 alone, 63,821 cycles) in a copy of the model that is not
-kept. It reported the last drop, 68,412 cycles after ready, as beyond the
-bound.
+specification (sections 2 and 3 of this plan). Both checks were shown to
+fail once on the observed log of review_r5_stall, with a copy of the compare
+that is not kept. Against a bound lowered by 15,000 cycles (63,333) the last
+drop, 68,412 cycles after ready, was reported beyond it. With the bound set
+to t_1 alone, the a_k window started inside the recovery and conditions 2
+and 3 were reported as not met.
 
 All three tests run at the reset values of LAG (4), JUMP (4), TIMEOUT
 (100 us), STREAM_CAP (16) and OUTPUT_CAP (96), with ADMIT = 64 cycles, the
@@ -529,19 +547,19 @@ the stalled output is refused a slot once it is ready again, so the refused
 positions would not take part in the recovery. The results of make test are
 listed below.
 
-====================  ===============  ======================  =================
-Test                  t_rec            Last drop after ready   Drops after ready
-====================  ===============  ======================  =================
-corner_stall          77,268 cycles    68,574 cycles           1,151
-review_r5_stall       77,399 cycles    68,412 cycles           1,148
-review_r5_stall_gaps  77,399 cycles    68,412 cycles           1,148
-====================  ===============  ======================  =================
+====================  =============  =====================  =================  ======  =====  ===
+Test                  t_rec          Last drop after ready  Drops after ready  Sum a   a_max  O
+====================  =============  =====================  =================  ======  =====  ===
+corner_stall          78,200 cycles  68,574 cycles          1,151              53      6      105
+review_r5_stall       78,333 cycles  68,412 cycles          1,148              54      7      102
+review_r5_stall_gaps  78,333 cycles  68,412 cycles          1,148              54      7      102
+====================  =============  =====================  =================  ======  =====  ===
 
 In each test drops stopped, and the other outputs had no drop and no fill.
 The bound is its second term t_2 in each, from S = 16, P_s = 864 cycles,
-P = 32 and b_c = 5. The bound of O from the log was 102 slots in
-review_r5_stall and 105 in corner_stall, against the 160 that condition 4
-leaves beside OUTPUT_CAP.
+P = 32 and b_c = 4.31, so the sum of a_k may reach 69. The simulation and
+compare of each test take between one and four minutes of wall time,
+depending on the load of the machine.
 
 5.2 Drops after the stall
 -------------------------
