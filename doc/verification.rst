@@ -459,6 +459,25 @@ later requests, and the rounds flag more packets each time. target4_short
 runs the same scenario with 60 commits against its predicted list, and
 target4 is checked by the scoreboard alone.
 
+target1_short and target4_short are the short forms of target1 and target4.
+Each runs the same scenario, with 2,000 packets per input and with 60
+commits and 12 flushes, against a predicted list without an open entry, and
+target4_short reaches the same cover points as target4 at its own counts.
+The wall times of make one, simulation and compare, were measured on a
+shared 8-core machine as below.
+
+=============  ===========
+Test           Wall time
+=============  ===========
+target1        140 s
+target1_short  30 s
+target4        1,064 s
+target4_short  77 s
+=============  ===========
+
+No refusal of a slot occurs in target4 or its short form, so refused
+positions meet no commit, move or flush in a top-level test.
+
 5 Target Measurements
 =====================
 
