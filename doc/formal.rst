@@ -39,11 +39,14 @@ reset and says nothing beyond it. A cover task passes when every cover
 statement is reached within the stated number of cycles from reset, and a
 reach task when its trace is found within them.
 
-The last whole run of `make formal` took 11 minutes 19 seconds of wall
-time with FORMAL_JOBS=3 on the shared 8-core build machine (34 minutes of
-processor time) and ended with 16 passed, 0 failed and stream_prove as its
-one known failure. A proof is stopped after 2,500 s and then counts as
-failed. The run times in the table are from that run.
+The last whole run, formal/run.sh with FORMAL_JOBS=2 after the refused
+marks of the stream unit were added, took 33 minutes 22 seconds of wall time
+on the shared 8-core build machine while simulations ran beside it (34
+minutes of processor time) and ended with 16 passed, 0 failed and
+stream_prove as its one known failure. The run before it, with
+FORMAL_JOBS=3 on a quieter machine, took 11 minutes 19 seconds. A proof is
+stopped after 2,500 s and then counts as failed. The run times in the table
+are from the last run.
 
 .. list-table::
    :header-rows: 1
@@ -59,19 +62,19 @@ failed. The run times in the table are from that run.
      - stream unit, sections 4.2 and 4.3
      - smtbmc, yices
      - unbounded, k-induction with k = 2
-     - 403 s
+     - 404 s
      - undecided at the 400 s limit, known failure
    * - stream_bmc
      - stream commit answers, early check, flushes and attach, section 4.5
      - abc bmc3
      - bounded, 10 cycles
-     - 23 s
+     - 32 s
      - pass
    * - stream_cover
      - stream reachability, section 4.4
      - smtbmc, bitwuzla
      - cover, 15 cycles
-     - 80 s
+     - 102 s
      - pass
    * - freelist_prove
      - free list, section 3
@@ -89,74 +92,74 @@ failed. The run times in the table are from that run.
      - slot conservation, section 7
      - abc bmc3
      - bounded, 18 cycles
-     - 204 s
+     - 639 s
      - pass
    * - core_order
      - consecutive output of the watched stream, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 79 s
+     - 83 s
      - pass
    * - core_drop
      - late and duplicate packets never released or sent, section 7
      - abc bmc3
      - bounded, 20 cycles
-     - 168 s
+     - 426 s
      - pass
    * - core_fill
      - fill decision within T x TICK + 8 cycles of t_due, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 113 s
+     - 160 s
      - pass
    * - core_reach
      - covers of section 7.3 in one trace
      - abc bmc3
      - reach within 20 cycles
-     - 41 s
+     - 54 s
      - pass, trace found
    * - core_order_reach
      - two consecutive headers of the watched stream at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 62 s
+     - 71 s
      - pass, trace found
    * - core_fill_reach
      - first beat of the fill of s at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 42 s
+     - 55 s
      - pass, trace found
    * - core_drop_reach
      - tagged header written to the output FIFO, section 7.3
      - abc bmc3
      - reach within 20 cycles
-     - 27 s
+     - 32 s
      - pass, trace found
    * - core_epoch
      - arming, release route and epoch, header rewrite, section 8
      - abc bmc3
      - bounded, 21 cycles
-     - 140 s
+     - 202 s
      - pass
    * - core_move
      - the same across a move or detach, section 8
      - abc bmc3
      - bounded, 22 cycles
-     - 439 s
+     - 1,470 s
      - pass
    * - core_move_reach
      - header written after a commit that moves the watched stream, section
        8.3
      - abc bmc3
      - reach within 22 cycles
-     - 69 s
+     - 81 s
      - pass, trace found
    * - epoch_fill
      - fill decision of the earliest hole at T = 1, section 8
      - abc bmc3
      - bounded, 20 cycles
-     - 114 s
+     - 160 s
      - pass
 
 None of the five core properties is proved unbounded. Their bounded runs
@@ -262,12 +265,12 @@ The environment contracts are listed below.
 4.2 Reference and properties
 ----------------------------
 
-The harness keeps a reference of every stream (NE, held flags and slots, F)
-and of the flush, written from the window rules of the Campobasso-PR
-Interface Specification, sections 7 to 9. It is updated in the cycle in which
-the unit takes an event, which the harness derives from the commit, release
-and flush handshakes. The attach step of an arm sets NE and F to B and
-clears the held flags.
+The harness keeps a reference of every stream (NE, held flags and slots,
+refused marks, F) and of the flush, written from the window rules of the
+Campobasso-PR Interface Specification, sections 7 to 9. It is updated in the
+cycle in which the unit takes an event, which the harness derives from the
+commit, release and flush handshakes. The attach step of an arm sets NE and
+F to B and clears the held flags and the refused marks.
 
 The properties are checked at every cycle:
 
@@ -275,19 +278,24 @@ The properties are checked at every cycle:
   for its event slot;
 * every commit gets exactly one answer, one cycle after its event, and the
   answer is the reference verdict: late when d < 0 or the position is
-  decided, duplicate when it is held, held when it is inside the window, free
-  and not decided, and overrun otherwise, so a late or duplicate packet is
-  never held and never released;
-* a commit without a slot holds nothing, and is answered late where the
-  verdict would be held, while its overrun moves F as any other;
+  decided, duplicate when it is held or refused, held when it is inside the
+  window, free and not decided, and overrun otherwise, so a late or
+  duplicate packet is never held and never released;
+* a commit without a slot holds nothing and is answered late where the
+  verdict would be held, and there it marks its position refused (section
+  8.4 of the specification), while its overrun moves F as any other;
 * a commit answered late or duplicate by the early check at lookup is
   answered late, or late or duplicate, at its commit;
-* a release is taken only for a head that is held or decided and attached,
-  for its sequence, in the copy whose route names the asking output;
+* a release is taken only for a head that is held, refused or decided and
+  attached, for its sequence, in the copy whose route names the asking
+  output;
 * every release request gets exactly one answer, two cycles after its
   event, carrying the head NE of the stream, which then advances by one, so
   releases of a stream are consecutive and no position leaves twice;
-* a held head leaves with its own slot, and an unheld head leaves as a fill;
+* a held head leaves with its own slot, and an unheld head, refused or
+  decided, leaves as a fill, and the release clears the held flag and the
+  refused mark of the head;
+* the flush point counts refused positions as it counts held ones;
 * the route and epoch of a release answer are those of the copy that its
   sequence selects at the release (shadow and E + 1 at or past an armed B,
   active and E otherwise), and the route names the asking output;
@@ -302,9 +310,14 @@ the harness asserts, at every cycle, that the unit state equals the reference
 stage by stage. The invariants relate the event register, the contexts, the
 slot pointer RAM, the registered boundary, expiry and touched flags, the
 release and commit answer stages and the flush capture to the reference and
-the environment models. They also bound the sequence registers below 2^30,
-state that a stream attached nowhere holds nothing, and that a request or a
-releasable bit always names a head that is ready and not already in flight.
+the environment models. The refused bitmap of every context equals the
+reference marks, no position is both held and refused, and a refused
+position obeys the invariants of a held one: it lies at or below G, in the
+window, attached in the copy its sequence selects, and below B in a stream
+that a commit detaches. They also bound the sequence registers below 2^30,
+state that a stream attached nowhere holds nothing and has no mark, and that
+a request or a releasable bit always names a head that is ready and not
+already in flight.
 
 These invariants alone left the induction step open for 400 s. Three
 strengthening invariants were added: a stream that holds a position is
@@ -350,11 +363,14 @@ section 4.5, and at the core level by the bounded runs of sections 7 and 8.
 The cover task leaves out the assertions and uses fixed settings (L, T and
 prescaler 1, B = 1), sequence numbers below 16 and fixed slots. It asks for a
 held release answer, a late, a duplicate and an overrun commit answer, an
-accepted flush and a table swap. The held release answer is first reached at
-cycle 14 from reset. A fill release answer was also asked for, but a run of
-nine minutes did not reach it within 16 cycles, so it is not part of the
-task (section 6). The task runs with smtbmc and bitwuzla. With yices it took
-379 s on an idle machine and ran past its 480 s limit on a loaded one.
+accepted flush, a table swap, a commit without a slot that marks its
+position refused, and the release event of a refused head. The held release
+answer is first reached at cycle 14 from reset, the mark at cycle 8 and the
+release event of a refused head at cycle 12. A fill release answer of a
+decided head was also asked for, but a run of nine minutes did not reach it
+within 16 cycles, so it is not part of the task (section 6). The task runs
+with smtbmc and bitwuzla. With yices it took 379 s on an idle machine and ran
+past its 480 s limit on a loaded one.
 
 4.5 Bounded run
 ---------------

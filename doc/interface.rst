@@ -446,15 +446,24 @@ one fill per slice, T after each.
 
 While an output is stalled the heads of its streams stop and G moves on.
 Every packet of such a stream that arrives W or more positions past its head
-overruns, with or without a slot, so F follows the newest arrivals. When the
-output is ready again every position below F leaves, as a held packet or a
-fill, at one packet per P + 1 cycles. None of these positions can be skipped
-(invariant 1), so the recovery time grows with the length of the stall.
+overruns, with or without a slot, so F follows the newest arrivals. Packets
+inside the window take slots up to the caps, and those refused a slot mark
+their positions refused (section 8.4). When the output is ready again every
+position below F leaves, as a held packet or a fill, at one packet per P + 1
+cycles. None of these positions can be skipped (invariant 1), so the recovery
+time grows with the length of the stall.
 
-The terms of the bound are listed below for an output that carries S
-streams, each with one packet per slice of P_s cycles, displaced by up to
+Drops at the stalled output end when no new packet overruns and none is
+refused a slot. A refused position leaves at once as a fill and never stops
+its stream's head, so a refusal costs its own packet only, and the heads keep
+moving at the output's rate until the lag of the streams is back to that of
+the load. The terms of the bound are listed below for an output that carries
+S streams, each with one packet per slice of P_s cycles, displaced by up to
 three positions. The values are those of target 1 (S = 16, P_s = 864,
-P = 32) after a stall of t_s = 50,000 cycles.
+P = 32, W = 16) after a stall of t_s = 50,000 cycles, at the reset caps
+(STREAM_CAP = 16, OUTPUT_CAP = 96, NUM_SLOTS = 256). Times are counted from
+the first cycle in which the output is ready again, and a drop is timed at
+the header of the dropped packet.
 
 .. list-table::
    :header-rows: 1
@@ -465,7 +474,8 @@ P = 32) after a stall of t_s = 50,000 cycles.
      - Meaning
    * - R = S (P + 1) P_s / (P_s - S (P + 1))
      - 1,358 cycles
-     - time in which the lag G - NE of every stream of the output falls by one
+     - time in which the mean lag G - NE of the streams of the output falls
+       by one while the output is busy
    * - b_0 = ceil(t_s / P_s) + 4
      - 62
      - lag of a stream when its output is ready again, one position per
@@ -473,38 +483,94 @@ P = 32) after a stall of t_s = 50,000 cycles.
    * - t_1 = (b_0 - W + 1) R
      - 63,813 cycles
      - time after which no new packet can overrun
-   * - H = ceil((W + 1) S (P + 1) / P_s) + 3
-     - 14
-     - packets that a stream holds after its last overrun
+   * - e = 11
+     - 11 slots
+     - slots of the output released to it and not yet back on the free
+       list: two waiting release answers, the packet on the wire and up to
+       eight slots waiting in its free queue
+   * - b_c = (OUTPUT_CAP - e) / S - 1
+     - 4.31
+     - mean lag at or below which the slots of the output stay below
+       OUTPUT_CAP (not rounded); the lag of stream k counted here is
+       a_k = n_k - NE_k, with n_k the newest sequence of k looked up
+   * - t_2 = (b_0 - b_c) R
+     - 78,323 cycles
+     - time after which no packet of the output can be refused a slot
+   * - t_rec = max(t_1 + 6 P_s, t_2)
+     - 78,323 cycles
+     - last drop at the stalled output
 
-A new packet can overrun only while its stream lags W or more positions
-behind G, so drops by overrun end t_1 cycles after the output is ready again.
-Each stream then holds the packets that arrived after its last overrun, up to
-H of them, while its head runs through the positions below F. When S x H is
-at most OUTPUT_CAP, H at most STREAM_CAP, and the buffer holds those S x H
-slots beside the slots that the other outputs hold at the same time, every
-one of them gets a slot. The packets displaced behind the last overrun
-arrive within 6 slices and are late, and after them the output is back to no
-drops. The bound is then
+Overruns. A new packet can overrun only while its stream lags W or more
+positions behind G, so drops by overrun end t_1 cycles after the output is
+ready again. The packets displaced behind the last overrun of a stream
+arrive within 6 slices and are late, which ends by t_1 + 6 P_s (68,997
+cycles).
 
-    t_rec = (b_0 - W + 1) R + 6 P_s (68,997 cycles at the values above).
+Refusals. A packet is refused a slot only when, through its whole admission
+bound, its stream is at STREAM_CAP, its output at OUTPUT_CAP, or no slot is
+free. Once no packet overruns, a stream k holds slots only for positions
+from NE_k to n_k, the newest sequence of k looked up, a_k + 1 of them with
+a_k = n_k - NE_k, one of which is the position of the requesting packet when
+it is of that stream. The slots of the output, the requesting packet's
+excepted, therefore number at most S (a + 1) - 1 + e at a mean a of its
+streams, and a grant needs them below OUTPUT_CAP, which holds at a mean a of
+b_c or less. Since n_k <= G, a_k is at most the lag G - NE_k. The mean lag
+falls by one every R cycles while the output is busy, and the output stays
+busy while the streams lag behind the load, because every position below F,
+every held position and every refused position is releasable at once and no
+packet of this load is missing (condition 5). The mean lag, and with it the
+mean a, is therefore at most b_c by t_2, and no packet of the output is
+refused from then on (condition 2 keeps it there). Refusals before t_2 are
+allowed, and each costs its own packet only. The bound is
 
-Under target 1's load the other three outputs hold up to 4 packets for each
-of their 48 streams, so 224 + 192 slots would be needed of the 256, and the
-bound does not apply at any setting of the caps. A run of review_r5_stall
-with OUTPUT_CAP = 224 confirmed this: the stalled output dropped packets
-until 250,250 cycles after it was ready, and the other outputs, which lost
-slots to it, dropped and filled packets. The bound holds only for a lighter
-load or fewer streams per output.
+    t_rec = max((b_0 - W + 1) R + 6 P_s, (b_0 - b_c) R)
+
+with 78,323 cycles at the values above, the second term. The conditions
+are:
+
+1. The output has spare rate: S (P + 1) < P_s (528 < 864 cycles).
+2. The load without a stall keeps the mean a of the output's streams at or
+   below b_c, so that it stays there once the lag has fallen: in
+   review_r5_stall at L = 4 the sum of the 16 values a_k was at most 32
+   before the stall and 39 after the recovery, a mean of 2.44 against
+   b_c = 4.31. The mean lag G - NE of the same load reached 4.44 (sum 71),
+   so the lag itself is not the measure here.
+3. The stream cap admits the stream's packets from t_2 on:
+   a_max + 3 <= STREAM_CAP, where a_max is the largest a_k of one stream
+   under the load without a stall (7 in the same run, 10 <= 16) and 3 covers
+   the requesting packet and two released slots still being read.
+4. The buffer admits the stalled output at its cap beside the others:
+   OUTPUT_CAP + O < NUM_SLOTS, where O is the most slots that the packets of
+   the other outputs own at one time, from grant to free. Under target 1's
+   load at L = 4, O was at most 96 in review_r5_stall (96 + 96 < 256), about
+   two slots per stream. When it fails, a packet of the stalled output can be
+   refused for want of a free slot after t_2, and a packet of another output
+   while the stalled output is at its cap.
+5. Every packet arrives before its position is due: its displacement (3
+   positions) is below L. No position of the load is then a hole, T plays no
+   part, and the bound holds at every T from 1 to 1,000 ticks and every L
+   from 4 to 16.
+6. ADMIT is at least 64 cycles, so that a packet that finds a slot free is
+   granted it within its admission bound.
+
+At the reset caps every condition holds, so the reset values are kept. A run
+of the review_r5_stall scenario at L = J = 4, T = 100 and the reset caps
+with 6,400 packets per input had its last drop at the stalled output 67,665
+cycles after it was ready (last overrun 59,294 cycles, then 39 packets
+refused a slot between 64,379 and 67,796 cycles at their commits), and no
+drop after it. With ADMIT at its reset value of 1,024 the same run had no
+packet refused a slot after the output was ready, its last drop came 64,843
+cycles after it was ready, and no other output dropped or filled a packet.
 
 The table below was measured under the previous rule, in which a position
 refused a slot stayed a hole: the head of its stream waited there until the
 hole expired, about L + T x TICK / P_s slices after its position, or until F
 passed it, and while the streams' waits kept the output at its cap, every
-refusal made a new hole. Under the rule of section 8.4 a refused position
-leaves at once as a fill, and the bound for that rule is stated in this
-section. The
-table below lists the last drop at the stalled output after a stall
+refusal made a new hole. That rule needed a slot for every packet that a
+stream receives after its last overrun, 14 per stream or 224 for the output
+beside about 192 for the other outputs, which no setting of
+the caps could give, and had no bound at L = 4 and T = 100. The table below
+lists the last drop at the stalled output after a stall
 of 50,000 cycles under target 1's load at the reset caps, counted from the
 cycle it was ready again. The rows at L = 8 are the tests review_r5_stall and
 review_r5_stall_gaps of make test. The others are runs of the same scenario
@@ -849,7 +915,7 @@ entry not valid                            lookup           unrouted
 more than J ahead of G                     lookup           sequence error
 no slot within the admission bound         input            no slot
 behind NE, or at a decided position        lookup, commit   late
-position already held                      lookup, commit   duplicate
+position already held or refused           lookup, commit   duplicate
 beyond the window                          commit           overrun
 released to a disabled output              output           discarded
 =========================================  ===============  ===========
@@ -858,7 +924,8 @@ A packet without a slot is counted when its admission bound ends. Its
 classification at commit (section 8.1) adds no count, so the late, duplicate
 and overrun counters count only packets that were not counted as no slot.
 The discarded counter also counts fills discarded at a disabled output. The
-fills counter counts fill packets sent on an enabled output. Late commits,
+fills counter counts fill packets sent on an enabled output, among them the
+fill that replaces a packet counted as no slot (section 8.4). Late commits,
 refused commit and flush commands, and completed flushes have counters of
 their own. Every counter is 32 bits and saturates at 0xFFFFFFFF. A counter can
 advance by up to four in one cycle. A write to a counter clears its bytes with
@@ -1169,6 +1236,9 @@ The specification has the following limitations.
   consistent headers are sequence errors and are dropped. Their positions are
   filled.
 - Packets inside the block at a reset are lost without a count.
+- A packet refused a slot marks its position refused, so a copy of it sent
+  again later is dropped as a duplicate, even when a slot is free by then,
+  and the position leaves as a fill (section 8.4).
 
 20 Protocol model results
 =========================
