@@ -5,7 +5,8 @@
 bind cpr_fdw_top cpr_fdw_top_check u_top_check (
     .clk             (clk),
     .rst_n           (rst_n),
-    .in_taken        (s_axis_tvalid && s_axis_tready),
+    .in_valid        (s_axis_tvalid),
+    .in_ready        (s_axis_tready),
     .in_last         (s_axis_tlast),
     .out_taken       (m_axis_tvalid && m_axis_tready),
     .out_data        (m_axis_tdata),
@@ -35,5 +36,8 @@ bind cpr_fdw_top cpr_fdw_top_check u_top_check (
     .header_failed   (u_ingress.decide_header && !u_ingress.decide_tag.header_ok),
     .seq_error       (seq_error),
     .unmapped        (unmapped),
-    .stale           (stale)
+    .stale           (stale),
+    .size            (cfg.size),
+    .input_stop_limit(input_stop_limit),
+    .input_stop      (input_stop)
 );

@@ -11,7 +11,8 @@ module cpr_fdw_top_check
     input logic clk,
     input logic rst_n,
 
-    input logic  in_taken,
+    input logic  in_valid,
+    input logic  in_ready,
     input logic  in_last,
     input logic  out_taken,
     input beat_t out_data,
@@ -44,12 +45,20 @@ module cpr_fdw_top_check
     input logic header_failed,
     input logic seq_error,
     input logic unmapped,
-    input logic stale
+    input logic stale,
+
+    input size_code_e  size,
+    input input_stop_t input_stop_limit,
+    input logic        input_stop
 );
 
   localparam int COUNT_BITS = 32;
 
   typedef logic [COUNT_BITS-1:0] count_t;
+
+  logic in_taken;
+
+  assign in_taken = in_valid && in_ready;
 
   // ---------------------------------------------------------------------------
   // Copy and epoch of each lookup
@@ -227,12 +236,86 @@ module cpr_fdw_top_check
   assert property (@(posedge clk) disable iff (!rst_n) packets_out_q + drops_q <= headers_in_q);
 
   // ---------------------------------------------------------------------------
+  // Input stop limit
+  // ---------------------------------------------------------------------------
+  // An open packet's wait count restarts at every beat taken and counts only
+  // cycles with tvalid low and tready high. The packet is stopped at the end
+  // of the waiting cycle in which the count reaches the limit.
+  count_t payload_beats;
+  logic   open_q;
+  count_t beat_q;
+  count_t wait_q;
+  logic   waiting;
+  logic   stop_due;
+
+  assign payload_beats = count_t'(1) << payload_log2(size);
+  assign waiting = open_q && in_ready && !in_valid;
+  assign stop_due      = waiting && (input_stop_limit != '0)
+                      && (wait_q + 1 >= count_t'(input_stop_limit));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      beat_q <= '0;
+      wait_q <= '0;
+    end else if (in_taken) begin
+      wait_q <= '0;
+      if (in_header_q) begin
+        open_q <= !in_last;
+        beat_q <= '0;
+      end else if (open_q) begin
+        open_q <= !in_last && (beat_q + 1 != payload_beats);
+        beat_q <= beat_q + 1;
+      end
+    end else if (stop_due) begin
+      open_q <= 1'b0;
+      wait_q <= '0;
+    end else if (waiting) begin
+      wait_q <= wait_q + 1;
+    end
+  end
+
+  a_input_stop_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 input_stop == $past(stop_due));
+
+  // ---------------------------------------------------------------------------
   // Progress with the output ready
   // ---------------------------------------------------------------------------
+  // A header leaves only with its first payload beat, so the header bound
+  // counts from the header in, less the cycles in which the input held that
+  // beat back. A stopped packet's first pad beat enters in the cycle of the
+  // input stop event. A header with tlast is padded from the next cycle.
+  logic   watch_q;
+  logic   first_in_q;
+  count_t header_age_q;
+  logic   first_in;
+  logic   header_out;
+
+  assign header_out = out_taken && out_header_q;
+  assign first_in   = first_in_q || (in_taken && !in_header_q) || input_stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_q      <= 1'b0;
+      first_in_q   <= 1'b0;
+      header_age_q <= '0;
+    end else if (in_taken && in_header_q && engine_idle) begin
+      watch_q      <= 1'b1;
+      first_in_q   <= in_last;
+      header_age_q <= '0;
+    end else if (watch_q) begin
+      if (header_out || (drops_now != '0) || !out_ready) begin
+        watch_q <= 1'b0;
+      end
+      first_in_q   <= first_in;
+      header_age_q <= header_age_q + count_t'(first_in);
+    end
+  end
+
   a_header_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_taken && in_header_q && engine_idle |-> ##[1:HEADER_BOUND]
-      ((out_taken && out_header_q) || (drops_now != '0) || !out_ready));
+      watch_q && !header_out && (drops_now == '0) && out_ready
+      |-> header_age_q + count_t'(first_in) < count_t'(HEADER_BOUND));
 
   a_retire_at_lag :
   assert property (@(posedge clk) disable iff (!rst_n)
