@@ -47,6 +47,8 @@ proofs=(
   "fdw_retire_reach  fdw         fdw.sby         reach_retire       abc-bmc3         reach-21       300"
   "fdw_stall_reach   fdw         fdw.sby         reach_stall        abc-bmc3         reach-21       300"
   "fdw_done_reach    fdw         fdw.sby         reach_done         abc-bmc3         reach-24       300"
+  "fdw_stop_reach    fdw         fdw.sby         reach_stop         abc-bmc3         reach-24       300"
+  "fdw_held_reach    fdw         fdw.sby         reach_held         abc-bmc3         reach-21       300"
   "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2  2500"
   "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20       2500"
 )

@@ -36,6 +36,9 @@ module cpr_fdw_formal
     input logic       command_rebase_in,
     input logic [7:0] command_seq_in,
 
+    // Input stop limit, free in every cycle
+    input logic [3:0] stop_limit_in,
+
     // Settings, constant over the run
     input logic       layout_antennas,
     input logic       layout_channels,
@@ -51,8 +54,17 @@ module cpr_fdw_formal
   localparam int MODEL_ADDRESS_BITS = $clog2(MODEL_DEPTH);
 
   // Header beat in to header beat out, taken at an idle engine with the output
-  // always ready
-  localparam int HEADER_BOUND = 11;
+  // always ready, not counting the cycles in which the input holds back the
+  // first payload beat. The header leaves with its first payload beat, so this
+  // is the 24 cycles of the full engine less the 9 that the short weight path
+  // saves (5 cycles from descriptor to weight FIFO output instead of 14).
+  localparam int HEADER_BOUND = 15;
+  // Stop to last beat out: the first pad beat enters in the cycle of the
+  // input stop event, and the header bound and P beats follow it
+  localparam int STOP_BOUND = HEADER_BOUND + P;
+  // tready low in a row while a packet is completed, Interface Specification
+  // section 3.2
+  localparam int READY_LOW_BOUND = P + 2;
   // Swap after the last packet of the old copy has left flight
   localparam int SWAP_BOUND = 2;
   // Copy-back after the swap with no entry written, 16 + 2 Dm + (P + 1) Da
@@ -148,10 +160,11 @@ module cpr_fdw_formal
   // ---------------------------------------------------------------------------
   // Cut nets, held to these signals
   // ---------------------------------------------------------------------------
-  // The proof script cuts the nets below. The configuration replaces the
-  // control unit's registers, the commands and table accesses its APB side,
-  // the map and model reads the table RAMs, and the clear index ends the
-  // clear one cycle after reset.
+  // The proof script cuts the nets below. The configuration and the input
+  // stop limit replace the control unit's registers, the commands and table
+  // accesses its APB side, the map and model reads the table RAMs, and the
+  // clear index ends the clear one cycle after reset. The limit may change in
+  // any cycle, as a write of INPUT_STOP may land at any edge.
   config_t      formal_cfg;
   logic         formal_command_valid;
   logic         formal_command_rebase;
@@ -161,6 +174,7 @@ module cpr_fdw_formal
   model_entry_t formal_model_data[2];
   map_index_t   formal_clear_index;
   logic         formal_header_ok;
+  input_stop_t  formal_input_stop_limit;
 
   always_comb begin
     assume (dut.cfg == formal_cfg);
@@ -170,6 +184,7 @@ module cpr_fdw_formal
     assume (dut.table_bus.access_valid == formal_access_valid);
     assume (dut.u_tables.u_store.clear_index_q == formal_clear_index);
     assume (dut.u_ingress.u_header_check.header_ok == formal_header_ok);
+    assume (dut.input_stop_limit == formal_input_stop_limit);
     for (int copy = 0; copy < 2; copy++) begin
       assume (dut.u_tables.u_store.map_data[copy] == formal_map_data[copy]);
       assume (dut.u_tables.u_store.model_data[copy] == formal_model_data[copy]);
@@ -186,12 +201,13 @@ module cpr_fdw_formal
     formal_cfg.idle          = IDLE_BITS'(idle_in);
   end
 
-  assign formal_command_valid  = rst_n && command_start;
-  assign formal_command_rebase = command_rebase_in;
-  assign formal_command_seq    = seq_t'(command_seq_in);
-  assign formal_access_valid   = 1'b0;
-  assign formal_clear_index    = map_index_t'(MAP_DEPTH - 1);
-  assign formal_header_ok      = header_good;
+  assign formal_command_valid    = rst_n && command_start;
+  assign formal_command_rebase   = command_rebase_in;
+  assign formal_command_seq      = seq_t'(command_seq_in);
+  assign formal_access_valid     = 1'b0;
+  assign formal_clear_index      = map_index_t'(MAP_DEPTH - 1);
+  assign formal_header_ok        = header_good;
+  assign formal_input_stop_limit = input_stop_t'(stop_limit_in);
 
   // Model reads return the copy and the RAM address that they read
   logic [MODEL_ADDRESS_BITS-1:0] model_read_address[2];
@@ -253,6 +269,45 @@ module cpr_fdw_formal
       assume (s_axis_tvalid);
       assume (in_last == $past(in_last));
       assume (in_seq == $past(in_seq));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input stop
+  // ---------------------------------------------------------------------------
+  // A packet is open from its header without tlast to its tlast or payload
+  // beat P - 1. Its wait count restarts at every beat taken and counts cycles
+  // with tvalid low and tready high, and the packet is stopped at the end of
+  // the waiting cycle in which the count reaches the limit.
+  logic       open_q;
+  logic [7:0] open_beat_q;
+  logic [7:0] wait_q;
+  logic       waiting;
+  logic       stop_due;
+
+  assign waiting  = open_q && s_axis_tready && !s_axis_tvalid;
+  assign stop_due = waiting && (formal_input_stop_limit != '0)
+                 && (wait_q + 8'd1 >= 8'(formal_input_stop_limit));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q      <= 1'b0;
+      open_beat_q <= '0;
+      wait_q      <= '0;
+    end else if (in_taken) begin
+      wait_q <= '0;
+      if (in_header_q) begin
+        open_q      <= !in_last;
+        open_beat_q <= '0;
+      end else if (open_q) begin
+        open_q      <= !in_last && (open_beat_q != 8'(P - 1));
+        open_beat_q <= open_beat_q + 1'b1;
+      end
+    end else if (stop_due) begin
+      open_q <= 1'b0;
+      wait_q <= '0;
+    end else if (waiting) begin
+      wait_q <= wait_q + 1'b1;
     end
   end
 
@@ -414,6 +469,10 @@ module cpr_fdw_formal
         if (in_last) begin
           ended_q[packets_q-1] <= 1'b1;
         end
+      end
+      // The tail of a stopped packet is discarded
+      if (stop_due && packets_q != '0) begin
+        ended_q[packets_q-1] <= 1'b1;
       end
       if (header_check_q) begin
         checked_q[header_check_index_q] <= 1'b1;
@@ -620,6 +679,11 @@ module cpr_fdw_formal
 
       // Headers in equal packets out, drops and packets still inside
       assert (packets_out_q + drops_q <= headers_in_q);
+
+      // The input stop event follows exactly the stops of the rule above
+      if (started && $past(rst_n)) begin
+        assert (dut.input_stop == $past(stop_due));
+      end
     end
   end
 `endif
@@ -628,7 +692,13 @@ module cpr_fdw_formal
   // Progress with the output ready
   // ---------------------------------------------------------------------------
   logic [5:0] header_age_q     [PACKETS];
+  logic [5:0] header_age       [PACKETS];
+  logic       first_in_q       [PACKETS];
+  logic       first_in         [PACKETS];
   logic       idle_start_q     [PACKETS];
+  logic [5:0] stop_age_q       [PACKETS];
+  logic       left_q           [PACKETS];
+  logic [3:0] ready_low_q;
   logic [5:0] swap_wait_q;
   logic [5:0] copy_wait_q;
   logic       old_reading;
@@ -652,22 +722,53 @@ module cpr_fdw_formal
     end
   end
 
+  // A header's age counts the cycles from its first payload beat in, taken or
+  // padded. A header with tlast is padded from the next cycle, and a stopped
+  // packet from the cycle of its input stop event.
+  always_comb begin
+    for (int index = 0; index < PACKETS; index++) begin
+      first_in[index] = first_in_q[index]
+                     || (payload_taken && packet_index_t'(index + 1) == packets_q);
+      header_age[index] = header_age_q[index] + 6'(first_in[index] && header_age_q[index] != '1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       swap_wait_q <= '0;
       copy_wait_q <= '0;
+      ready_low_q <= '0;
       for (int index = 0; index < PACKETS; index++) begin
         header_age_q[index] <= '0;
+        first_in_q[index]   <= 1'b0;
         idle_start_q[index] <= 1'b0;
+        stop_age_q[index]   <= '0;
+        left_q[index]       <= 1'b0;
       end
     end else begin
       for (int index = 0; index < PACKETS; index++) begin
         if (header_taken && packet_index_t'(index) == packets_q) begin
-          header_age_q[index] <= 6'd1;
+          header_age_q[index] <= '0;
+          first_in_q[index]   <= in_last;
           idle_start_q[index] <= dut.engine_idle;
-        end else if (header_age_q[index] != '0 && header_age_q[index] != '1) begin
-          header_age_q[index] <= header_age_q[index] + 1'b1;
+        end else begin
+          header_age_q[index] <= header_age[index];
+          first_in_q[index]   <= first_in[index]
+                              || (stop_due && packet_index_t'(index + 1) == packets_q);
         end
+        if (stop_due && packet_index_t'(index + 1) == packets_q) begin
+          stop_age_q[index] <= 6'd1;
+        end else if (stop_age_q[index] != '0 && stop_age_q[index] != '1) begin
+          stop_age_q[index] <= stop_age_q[index] + 1'b1;
+        end
+        if (out_taken && !out_header_q && m_axis_tlast && out_packet_q == packet_index_t'(index)) begin
+          left_q[index] <= 1'b1;
+        end
+      end
+      if (!s_axis_tready && ready_low_q != '1) begin
+        ready_low_q <= ready_low_q + 1'b1;
+      end else if (s_axis_tready) begin
+        ready_low_q <= '0;
       end
       if (dut.u_tables.u_commit.state_q == STATE_RETIRING
           && !old_flight && swap_wait_q != '1) begin
@@ -689,10 +790,18 @@ module cpr_fdw_formal
       // An accepted packet that found the engine idle sends its header within
       // the bound
       for (int index = 0; index < PACKETS; index++) begin
-        if (idle_start_q[index] && header_age_q[index] > 6'(HEADER_BOUND)) begin
+        if (idle_start_q[index] && header_age[index] > 6'(HEADER_BOUND)) begin
           assert (!open_mask[index] || (out_next_q > packet_index_t'(index)));
         end
       end
+
+      // A stopped packet is completed and leaves
+      for (int index = 0; index < PACKETS; index++) begin
+        if (stop_age_q[index] > 6'(STOP_BOUND)) begin
+          assert (!open_mask[index] || left_q[index]);
+        end
+      end
+      assert (ready_low_q <= 4'(READY_LOW_BOUND));
 
       // An armed commit retires at the lookup that meets the lag
       if (started && $past(rst_n)
@@ -730,17 +839,22 @@ module cpr_fdw_formal
   //   5  a payload beat at the output of a packet that had reads to make at
   //      a retirement
   //   6  a header that found the engine idle leaves at the latency bound
-  logic [6:1] reach;
+  //   7  a stopped packet's last beat leaves at the stop bound
+  //   8  the swap of a commit that was pending while a packet of the old
+  //      copy was stopped
+  logic [8:1] reach;
   logic [PACKETS-1:0] spanned_q;
   logic       retire_with_old_q;
   logic       stalled_retire_q;
   logic       dropped_seen_q;
+  logic       stopped_old_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_with_old_q <= 1'b0;
       stalled_retire_q  <= 1'b0;
       dropped_seen_q    <= 1'b0;
+      stopped_old_q     <= 1'b0;
       spanned_q         <= '0;
     end else begin
       if (dut.u_tables.u_commit.retire) begin
@@ -756,6 +870,10 @@ module cpr_fdw_formal
       if (header_check_q && !header_good) begin
         dropped_seen_q <= 1'b1;
       end
+      if (stop_due && pending && packets_q != '0 && accepted_mask[packets_q-1]
+          && copy_q[packets_q-1] == active) begin
+        stopped_old_q <= 1'b1;
+      end
       if (answer_valid && answer_result != LOOKUP_ACCEPTED) begin
         dropped_seen_q <= 1'b1;
       end
@@ -770,7 +888,9 @@ module cpr_fdw_formal
     reach[4] = dut.table_bus.commit_done;
     reach[5] = out_taken && !out_header_q && spanned_q[out_packet_q];
     reach[6] = out_taken && out_header_q && (out_index != packet_index_t'(PACKETS))
-            && idle_start_q[out_index] && (header_age_q[out_index] == 6'(HEADER_BOUND));
+            && idle_start_q[out_index] && (header_age[out_index] == 6'(HEADER_BOUND));
+    reach[8] = stopped_old_q && dut.u_tables.u_commit.swap;
+    reach[7] = out_taken && m_axis_tlast && (stop_age_q[out_packet_q] == 6'(STOP_BOUND));
   end
 
 `ifdef REACH

@@ -12,6 +12,8 @@ reach_drop
 reach_done
 reach_span
 reach_latency
+reach_stop
+reach_held
 
 [options]
 mode bmc
@@ -36,6 +38,12 @@ reach_span: aigsmt none
 reach_latency: depth 24
 reach_latency: expect fail
 reach_latency: aigsmt none
+reach_stop: depth 24
+reach_stop: expect fail
+reach_stop: aigsmt none
+reach_held: depth 21
+reach_held: expect fail
+reach_held: aigsmt none
 multiclock off
 
 [engines]
@@ -51,12 +59,14 @@ reach_drop: read_slang --top cpr_fdw_formal -f files.f -D REACH=3
 reach_done: read_slang --top cpr_fdw_formal -f files.f -D REACH=4
 reach_span: read_slang --top cpr_fdw_formal -f files.f -D REACH=5
 reach_latency: read_slang --top cpr_fdw_formal -f files.f -D REACH=6
+reach_stop: read_slang --top cpr_fdw_formal -f files.f -D REACH=7
+reach_held: read_slang --top cpr_fdw_formal -f files.f -D REACH=8
 hierarchy -top cpr_fdw_formal
 # The harness holds every cut net to its own signal by assumptions
 cutpoint w:dut.cfg w:dut.table_bus.command_valid w:dut.table_bus.command_rebase w:dut.u_ctrl.commit_seq_q
 cutpoint w:dut.table_bus.access_valid w:dut.u_tables.u_store.clear_index_q
 cutpoint w:dut.u_tables.u_store.map_data w:dut.u_tables.u_store.model_data
-cutpoint w:dut.u_ingress.u_header_check.header_ok
+cutpoint w:dut.u_ingress.u_header_check.header_ok w:dut.input_stop_limit
 prep -top cpr_fdw_formal
 # Memories become registers, so that a failing trace can be written
 memory_map
@@ -64,6 +74,7 @@ opt
 
 [files]
 files.f
+../../rtl/cpr_apb_pkg.sv
 ../../rtl/cpr_fdw_pkg.sv
 ../../rtl/cpr_fdw_lookup_if.sv
 ../../rtl/cpr_fdw_beat_if.sv

@@ -1,3 +1,4 @@
+cpr_apb_pkg.sv
 cpr_fdw_pkg.sv
 cpr_fdw_lookup_if.sv
 cpr_fdw_beat_if.sv
