@@ -1034,13 +1034,20 @@ Verilator and slang, and `make elab` elaborates it. The checkers under
 rtl/check assume the full size and are not bound in the small build.
 
 The harness (formal/fdw/cpr_fdw_formal.sv) instantiates cpr_fdw_top at the
-small build. The ingress, the tables with their commit unit, copy-back
-scheduler and RAM port selection, the lanes' join and flow control, the
-egress and every FIFO run as designed. The harness drives the packet input,
-the output tready and the commit commands from free inputs. Byte 0 of every
-input beat carries its number, counted from 1, byte 7 of a header carries the
+small build. The ingress with its input stop limit, the tables with their
+commit unit, copy-back scheduler and RAM port selection, the lanes' join and
+flow control, the egress with its header wait and every FIFO run as
+designed. The harness drives the packet input, the output tready, the commit
+commands and the input stop limit from free inputs. Byte 0 of every input
+beat carries its number, counted from 1, byte 7 of a header carries the
 sequence (0 to 255), and all other bytes are zero. At most four headers are
 taken in a run, and reset is applied once at the start.
+
+The input stop limit is a free input in every cycle, from 0 (off) to 15
+cycles, as if INPUT_STOP were written at any edge. Within the depths of
+section 9.4 a limit above about 20 cycles never stops a packet and acts as
+0, so the upper values of the 16-bit register add nothing to the bounded
+runs.
 
 9.2 Abstractions
 ----------------
@@ -1060,7 +1067,8 @@ replacement leaves out.
        model reads and the packet release are the assignments of the real
        phase unit. The gain of each model entry is taken at the stage of the
        real unit and pushed into the real weight FIFO as the weight, with -1
-       as its imaginary part. The path is 4 cycles long instead of 13.
+       as its imaginary part. A weight reaches the FIFO output 5 cycles after
+       its descriptor instead of 14.
      - delay, frequency, phase and weight arithmetic, the quarter-wave table,
        range errors and the real latency of the path
    * - lanes (cpr_fdw_lane)
@@ -1078,9 +1086,10 @@ replacement leaves out.
      - The configuration is held at size code 0, LAYOUT as above, LAG 0 to
        3, JUMP 1 to 15 and IDLE 0 to 7, chosen freely at reset. Commit
        commands are one-cycle pulses with a free re-base bit and N from 0 to
-       255, in any cycle. There are no table accesses.
-     - APB, register rules, counters, interrupt and settings changed under
-       traffic
+       255, in any cycle. The input stop limit is free in every cycle
+       (section 9.1). There are no table accesses.
+     - APB, register rules, counters, interrupt, settings changed under
+       traffic other than the input stop limit, and limits above 15
    * - header check and clear
      - The result of the header check is free for every header. The clear
        index is held at its last value, so the clear ends one cycle after
@@ -1095,12 +1104,21 @@ read, and the output shows each beat's number beside the tag of its weight.
 --------------
 
 The harness keeps a record of every header: its beat number, sequence,
-payload beats taken before tlast, the result of its header check, and for a
-looked-up header the copy and epoch that the Campobasso-PR Weighting Engine
-Interface Specification, section 7.2, gives it from the commit state before
-the lookup edge (the shadow copy and E + 1 while a commit is armed or
-retiring and d(n, B) >= 0, the active copy and E otherwise). Lookups,
-answers and model reads are matched to the records in header order.
+payload beats taken before tlast or the stop of the packet, the result of
+its header check, and for a looked-up header the copy and epoch that the
+Campobasso-PR Weighting Engine Interface Specification, section 7.2, gives
+it from the commit state before the lookup edge (the shadow copy and E + 1
+while a commit is armed or retiring and d(n, B) >= 0, the active copy and E
+otherwise). Lookups, answers and model reads are matched to the records in
+header order.
+
+The harness also keeps its own wait count by the rule of section 5.4 of the
+specification. A packet is open from its header without tlast until its
+tlast or payload beat P - 1 is taken. The count restarts at every beat
+taken, grows in each cycle with tvalid low and tready high, and holds
+otherwise. The packet is stopped at the end of the waiting cycle in which
+the count reaches the limit, and the beats that follow up to tlast are its
+discarded tail.
 
 The epoch task asserts in every cycle:
 
@@ -1129,14 +1147,24 @@ The stream task asserts in every cycle:
   not dropped, and that packet was accepted, so no packet leaves twice,
   ahead of an earlier one or after a drop;
 * payload beat i of an output packet is input payload beat i of the packet,
-  or zero where a truncated packet was padded, there are exactly P payload
-  beats with tlast on the last only, and tkeep is all ones;
+  or zero where a truncated or stopped packet was padded, there are exactly
+  P payload beats with tlast on the last only, and tkeep is all ones, so no
+  beat of a discarded tail leaves;
+* the input stop event is raised exactly one cycle after each stop of the
+  rule above and in no other cycle;
 * packets out plus counted drops never exceed headers in.
 
 The progress task holds the output ready and asserts:
 
 * a packet whose header was taken while the engine was idle sends its header
-  within 11 cycles of the header beat in, or is dropped;
+  within 15 cycles, or is dropped. The cycles in which the input holds back
+  the packet's first payload beat are not counted. A header with tlast is
+  padded from the next cycle, and a stopped packet from the cycle of its
+  input stop event;
+* a stopped packet that was not dropped sends its last beat within 17
+  cycles of its input stop event;
+* s_axis_tready is never low for more than P + 2 cycles in a row, the limit
+  of section 3.2 of the specification;
 * an armed commit retires at the edge of a lookup that is not a sequence
   error and has d(n, B) >= LAG, unless a command is accepted on that edge;
 * a retiring commit swaps within 2 cycles once no packet of the active copy
@@ -1144,11 +1172,22 @@ The progress task holds the output ready and asserts:
 * the copy-back after a swap ends within 16 cycles, the bound of section 7.4
   of the specification with no entry written.
 
+The header waits in the egress until its first payload beat has reached it
+(section 3.3 of the specification), so the header bound is set by the weight
+of the first payload beat. The full engine takes 24 cycles (Campobasso-PR
+Weighting Engine Microarchitecture, section 2.6, measured by fdw_latency in
+`make test`), and the short weight path of section 9.2 saves 9 of them,
+which gives 15. The stop
+bound is that header bound followed by the P payload beats. The
+specification's 32 cycles apply to the full engine and are checked in
+simulation.
+
 The tables hold a packet in flight until the descriptor of its last payload
 beat, which comes after its last model read when an antenna spans several
 beats or the input pauses inside the last antenna. The swap bound is
 therefore counted from that descriptor, and the swap can come later than
-the point that section 7.4 of the specification names.
+the point that section 7.4 of the specification names. A stopped packet's
+last descriptor belongs to its last pad beat.
 
 The properties are also concurrent assertions in cpr_fdw_top_check, bound
 to cpr_fdw_top in every engine test at full size, with queues of the
@@ -1157,12 +1196,24 @@ of every answer, that every model read takes the copy holding its packet's
 epoch, the epoch of every output header, the swap and epoch rules above,
 the sequence of every output header in answer order, that headers in equal
 packets out plus counted drops whenever the engine is idle between packets,
-the retirement at the lag and the swap bound. Its header bound is the 32
-cycles of the specification (section 11) for a header taken at an idle
-engine while the output stays ready, and its swap bound counts from the last
-descriptor of every packet of the active copy in flight since its lookup.
-The antenna of each model read and the payload beats are not checked there,
-because the tests compare every output sample with the reference model.
+the retirement at the lag and the swap bound. It keeps the same wait count
+as the harness and asserts the input stop event against it
+(a_input_stop_at_limit). Its header bound is the 32 cycles of the
+specification (section 11) for a header taken at an idle engine while the
+output stays ready, counted as in the progress task, and its swap bound
+counts from the last descriptor of every packet of the active copy in
+flight since its lookup. The antenna of each model read and the payload
+beats are not checked there, because the tests compare every output sample
+with the reference model.
+
+The balance of headers in against packets out and drops holds with stopped
+packets and discarded tails, because the checker follows the input framing
+by tlast as the engine does. A stopped packet is counted once, as a packet
+out or as a drop, and its tail is no header. All 31 engine tests and
+unit_fdw_weight pass with the checker, among them fdw_input_stop and
+fdw_stop_commit with stopped, dropped and stopped, and late-tail packets. In
+fdw_stall_retire, fdw_apb_rules and fdw_reset_traffic the output is stalled
+while a packet is open, and the input stop event stays as the rule gives it.
 
 9.4 Depth and results
 ---------------------
@@ -1192,23 +1243,31 @@ of each event are listed below.
      - a swap after a retirement at which a packet of the old copy had
        reads to make (epoch)
      - 11
+   * - fdw_held_reach
+     - the swap of a commit that was pending while a packet of the old copy
+       was stopped by the limit (epoch)
+     - 16
    * - fdw_latency_reach
-     - a header taken at an idle engine leaves after exactly 11 cycles
-       (progress)
-     - 14
+     - a header taken at an idle engine leaves at exactly the header bound
+       of 15 cycles (progress)
+     - 18
    * - fdw_span_reach
      - a payload beat at the output of a packet that had reads to make at a
        retirement (epoch)
      - 19
+   * - fdw_stop_reach
+     - the last beat of a stopped packet leaves at exactly the stop bound of
+       17 cycles (progress)
+     - 21
    * - fdw_drop_reach
      - the last beat of an accepted packet that follows a dropped one
        (stream)
      - 23
 
-The table below lists the proofs as run by formal/run.sh with FORMAL_ONLY
-set to the engine's proofs and FORMAL_JOBS=2, on the shared 8-core machine
-while other jobs ran. Each has its own wall-clock limit in formal/run.sh and
-fails when it reaches it.
+The table below lists the proofs as run by formal/run.sh, the script of
+`make formal`, with FORMAL_ONLY set to the engine's proofs and FORMAL_JOBS=2,
+on the shared 8-core machine while other jobs ran. Each has its own
+wall-clock limit in formal/run.sh and fails when it reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -1224,65 +1283,81 @@ fails when it reaches it.
      - epoch atomicity and the swap, section 9.3
      - bounded, 21 cycles
      - 600 s
-     - 53 s
+     - 36 s
      - pass
    * - fdw_stream
-     - conservation, order and framing, section 9.3
+     - conservation, order, framing and the input stop, section 9.3
      - bounded, 24 cycles
      - 600 s
-     - 42 s
+     - 29 s
      - pass
    * - fdw_progress
-     - latency, retirement, swap and copy-back bounds, section 9.3
+     - latency, stop, tready, retirement, swap and copy-back bounds,
+       section 9.3
      - bounded, 24 cycles
      - 300 s
-     - 24 s
+     - 32 s
      - pass
    * - fdw_drop_reach
      - reach of section 9.4
      - reach within 24 cycles
      - 300 s
-     - 10 s
+     - 8 s
      - pass, cycle 23
    * - fdw_span_reach
      - reach of section 9.4
      - reach within 21 cycles
      - 300 s
-     - 8 s
+     - 4 s
      - pass, cycle 19
    * - fdw_latency_reach
      - reach of section 9.4
      - reach within 24 cycles
      - 300 s
-     - 8 s
-     - pass, cycle 14
+     - 6 s
+     - pass, cycle 18
    * - fdw_retire_reach
      - reach of section 9.4
      - reach within 21 cycles
      - 300 s
-     - 7 s
+     - 5 s
      - pass, cycle 11
    * - fdw_stall_reach
      - reach of section 9.4
      - reach within 21 cycles
      - 300 s
-     - 7 s
+     - 5 s
      - pass, cycle 10
    * - fdw_done_reach
      - reach of section 9.4
      - reach within 24 cycles
      - 300 s
-     - 7 s
+     - 4 s
      - pass, cycle 7
+   * - fdw_stop_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 6 s
+     - pass, cycle 21
+   * - fdw_held_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 6 s
+     - pass, cycle 16
 
-The run took 85 s of wall time and 101 s of processor time for all nine
-proofs. An earlier run of the same tasks under a heavier load of the machine
-took 117 s of wall time, with fdw_epoch at 77 s.
+The run took 72 s of wall time and 126 s of processor time for all eleven
+proofs.
 
-The header bound is tight: with a bound of 10 cycles the progress task
-fails. The epoch and stream tasks were also run once each with a wrong
+The header and stop bounds are tight. With a header bound of 14 cycles the
+progress task fails at cycle 18 on a packet whose input had no gap, and
+fdw_latency_reach and fdw_stop_reach show each bound met exactly. The stream
+task fails at cycle 5 when the harness's stop rule is moved by one cycle.
+The epoch and stream tasks were also run once each with a wrong
 expectation in the harness (a read from the active copy refused while a
-commit is pending, and beat numbers off by one), and both failed.
+commit is pending, and beat numbers off by one), on the design as it was
+before the input stop limit, and both failed.
 
 9.5 Not proved
 --------------
@@ -1291,14 +1366,22 @@ commit is pending, and beat numbers off by one), and both failed.
   properties, 24 for the others). Within the depth a run holds at most four
   headers, one or two commits and the first packets after a swap. No
   unbounded proof was attempted.
+* A stalled output never tripping the input stop limit. The data FIFO of 32
+  entries does not fill within the depth, so tready never falls while a
+  packet is open, and the hold of the wait count in such cycles is not
+  reached. The simulation checker covers it in the three tests named in
+  section 9.3.
+* Input stop limits above 15 cycles and the saturation of the 16-bit wait
+  count.
 * The arithmetic of the weight path and the lanes, which the unit and
   top-level tests check against the reference model, and the real latency
   of the weight path.
 * Table contents, APB table writes, the copy-back data and the dirty
   vectors with entries set. The model and map reads are checked by copy and
   address only.
-* The control unit, register rules, counters and the interrupt. Drops are
-  checked at the ingress's event outputs.
+* The control unit, register rules, counters and the interrupt. Drops and
+  stops are checked at the ingress's event outputs, so the malformed count
+  of a stopped packet and the input stop cause are not proved.
 * The header check itself, partial tkeep, runs of more than four packets,
   and sequences beyond 255, so the 2^32 wrap and the back limit K are not
   reached.
