@@ -565,16 +565,22 @@ module cpr_fdw_formal
   logic [3:0] headers_in_q;
   logic [3:0] packets_out_q;
   logic [3:0] drops_q;
+  logic [3:0] failed_q;
+  logic [3:0] drops_now;
+
+  assign drops_now = 4'(dut.seq_error) + 4'(dut.unmapped) + 4'(dut.stale);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       headers_in_q     <= '0;
       packets_out_q    <= '0;
       drops_q          <= '0;
+      failed_q         <= '0;
     end else begin
       headers_in_q  <= headers_in_q + 4'(header_taken);
       packets_out_q <= packets_out_q + 4'(out_taken && m_axis_tlast);
-      drops_q       <= drops_q + 4'(dut.seq_error) + 4'(dut.unmapped) + 4'(dut.stale);
+      drops_q       <= drops_q + drops_now;
+      failed_q      <= failed_q + 4'(header_check_q && !header_good);
     end
   end
 
@@ -679,6 +685,11 @@ module cpr_fdw_formal
 
       // Headers in equal packets out, drops and packets still inside
       assert (packets_out_q + drops_q <= headers_in_q);
+
+      // Between packets an idle engine holds none, stopped ones included
+      if (dut.engine_idle && in_header_q && !header_check_q) begin
+        assert (headers_in_q == packets_out_q + drops_q + drops_now + failed_q);
+      end
 
       // The input stop event follows exactly the stops of the rule above
       if (started && $past(rst_n)) begin
