@@ -1152,7 +1152,10 @@ The stream task asserts in every cycle:
   beat of a discarded tail leaves;
 * the input stop event is raised exactly one cycle after each stop of the
   rule above and in no other cycle;
-* packets out plus counted drops never exceed headers in.
+* packets out plus counted drops never exceed headers in, and equal them
+  whenever the engine is idle and the input is at a header, so a stopped
+  packet is counted once and its tail never as a header. The drops here
+  include the headers that fail the check.
 
 The progress task holds the output ready and asserts:
 
@@ -1283,26 +1286,26 @@ wall-clock limit in formal/run.sh and fails when it reaches it.
      - epoch atomicity and the swap, section 9.3
      - bounded, 21 cycles
      - 600 s
-     - 36 s
+     - 31 s
      - pass
    * - fdw_stream
      - conservation, order, framing and the input stop, section 9.3
      - bounded, 24 cycles
      - 600 s
-     - 29 s
+     - 69 s
      - pass
    * - fdw_progress
      - latency, stop, tready, retirement, swap and copy-back bounds,
        section 9.3
      - bounded, 24 cycles
      - 300 s
-     - 32 s
+     - 22 s
      - pass
    * - fdw_drop_reach
      - reach of section 9.4
      - reach within 24 cycles
      - 300 s
-     - 8 s
+     - 5 s
      - pass, cycle 23
    * - fdw_span_reach
      - reach of section 9.4
@@ -1314,46 +1317,48 @@ wall-clock limit in formal/run.sh and fails when it reaches it.
      - reach of section 9.4
      - reach within 24 cycles
      - 300 s
-     - 6 s
+     - 3 s
      - pass, cycle 18
    * - fdw_retire_reach
      - reach of section 9.4
      - reach within 21 cycles
      - 300 s
-     - 5 s
+     - 4 s
      - pass, cycle 11
    * - fdw_stall_reach
      - reach of section 9.4
      - reach within 21 cycles
      - 300 s
-     - 5 s
+     - 3 s
      - pass, cycle 10
    * - fdw_done_reach
      - reach of section 9.4
      - reach within 24 cycles
      - 300 s
-     - 4 s
+     - 3 s
      - pass, cycle 7
    * - fdw_stop_reach
      - reach of section 9.4
      - reach within 24 cycles
      - 300 s
-     - 6 s
+     - 4 s
      - pass, cycle 21
    * - fdw_held_reach
      - reach of section 9.4
      - reach within 21 cycles
      - 300 s
-     - 6 s
+     - 4 s
      - pass, cycle 16
 
-The run took 72 s of wall time and 126 s of processor time for all eleven
-proofs.
+The run took 77 s of wall time and 155 s of processor time for all eleven
+proofs. fdw_stream took 29 s in an earlier run of the same set without the
+balance between packets.
 
 The header and stop bounds are tight. With a header bound of 14 cycles the
 progress task fails at cycle 18 on a packet whose input had no gap, and
 fdw_latency_reach and fdw_stop_reach show each bound met exactly. The stream
-task fails at cycle 5 when the harness's stop rule is moved by one cycle.
+task fails at cycle 5 when the harness's stop rule is moved by one cycle,
+and at cycle 11 when the balance leaves out the failed header checks.
 The epoch and stream tasks were also run once each with a wrong
 expectation in the harness (a read from the active copy refused while a
 commit is pending, and beat numbers off by one), on the design as it was
