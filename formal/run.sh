@@ -16,42 +16,56 @@ build=$(cd "$1" && pwd)
 jobs=${FORMAL_JOBS:-3}
 # A pattern of proof names runs only those, for a run by hand
 only=${FORMAL_ONLY:-}
+set_name=${FORMAL_SET:-ci}
 
 # -----------------------------------------------------------------------------
 # Proofs: name, folder, sby file, task, engine, kind and depth, wall-clock
-# limit in seconds
+# limit in seconds, and the set that runs it
 # -----------------------------------------------------------------------------
-# The longest proofs go first so that the short ones fill in beside them.
+# The longest proofs go first so that the short ones fill in beside them. The
+# limits stop a hung run, at about three times the time taken on a loaded
+# 2-core machine. The release set holds the longest proofs, which make
+# release runs before each release and make ci leaves out.
 proofs=(
-  "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22         2500"
-  "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2  2500"
-  "core_slots        core        core.sby        slots              abc-bmc3         bmc-18         2500"
-  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20         2500"
-  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21         2500"
-  "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21         600"
-  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27         2500"
-  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20         2500"
-  "fdw_stream        fdw         fdw.sby         stream             abc-bmc3         bmc-24         600"
-  "core_move_reach   core_epoch  core_epoch.sby  reach_move_header  abc-bmc3         reach-22       2500"
-  "core_order        core        core.sby        order              abc-bmc3         bmc-27         2500"
-  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27       2500"
-  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15       2500"
-  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27       2500"
-  "core_reach        core        core.sby        reach              abc-bmc3         reach-20       2500"
-  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20       2500"
-  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10         2500"
-  "fdw_progress      fdw         fdw.sby         progress           abc-bmc3         bmc-24         300"
-  "fdw_drop_reach    fdw         fdw.sby         reach_drop         abc-bmc3         reach-24       300"
-  "fdw_span_reach    fdw         fdw.sby         reach_span         abc-bmc3         reach-21       300"
-  "fdw_latency_reach fdw         fdw.sby         reach_latency      abc-bmc3         reach-24       300"
-  "fdw_retire_reach  fdw         fdw.sby         reach_retire       abc-bmc3         reach-21       300"
-  "fdw_stall_reach   fdw         fdw.sby         reach_stall        abc-bmc3         reach-21       300"
-  "fdw_done_reach    fdw         fdw.sby         reach_done         abc-bmc3         reach-24       300"
-  "fdw_stop_reach    fdw         fdw.sby         reach_stop         abc-bmc3         reach-24       300"
-  "fdw_held_reach    fdw         fdw.sby         reach_held         abc-bmc3         reach-21       300"
-  "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2  2500"
-  "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20       2500"
+  "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22          5400  release"
+  "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2    900  ci"
+  "core_slots        core        core.sby        slots              abc-bmc3         bmc-18          2400  release"
+  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20          1500  ci"
+  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21           900  ci"
+  "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21           600  ci"
+  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27           900  ci"
+  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20           900  ci"
+  "fdw_stream        fdw         fdw.sby         stream             abc-bmc3         bmc-24           600  ci"
+  "core_move_reach   core_epoch  core_epoch.sby  reach_move_header  abc-bmc3         reach-22         600  release"
+  "core_order        core        core.sby        order              abc-bmc3         bmc-27           600  ci"
+  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27         600  ci"
+  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15         600  ci"
+  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27         600  ci"
+  "core_reach        core        core.sby        reach              abc-bmc3         reach-20         600  ci"
+  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20         600  ci"
+  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10           600  ci"
+  "fdw_progress      fdw         fdw.sby         progress           abc-bmc3         bmc-24           300  ci"
+  "fdw_drop_reach    fdw         fdw.sby         reach_drop         abc-bmc3         reach-24         300  ci"
+  "fdw_span_reach    fdw         fdw.sby         reach_span         abc-bmc3         reach-21         300  ci"
+  "fdw_latency_reach fdw         fdw.sby         reach_latency      abc-bmc3         reach-24         300  ci"
+  "fdw_retire_reach  fdw         fdw.sby         reach_retire       abc-bmc3         reach-21         300  ci"
+  "fdw_stall_reach   fdw         fdw.sby         reach_stall        abc-bmc3         reach-21         300  ci"
+  "fdw_done_reach    fdw         fdw.sby         reach_done         abc-bmc3         reach-24         300  ci"
+  "fdw_stop_reach    fdw         fdw.sby         reach_stop         abc-bmc3         reach-24         300  ci"
+  "fdw_held_reach    fdw         fdw.sby         reach_held         abc-bmc3         reach-21         300  ci"
+  "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2    300  ci"
+  "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20         300  ci"
 )
+
+in_set=()
+for entry in "${proofs[@]}"; do
+  [[ ${entry##* } == "$set_name" ]] && in_set+=("${entry% *}")
+done
+if [[ ${#in_set[@]} -eq 0 ]]; then
+  echo "ERROR no proof in the set $set_name"
+  exit 1
+fi
+proofs=("${in_set[@]}")
 
 if [[ -n $only ]]; then
   selected=()
