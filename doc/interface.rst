@@ -562,31 +562,28 @@ drop after it. With ADMIT at its reset value of 1,024 the same run had no
 packet refused a slot after the output was ready, its last drop came 64,843
 cycles after it was ready, and no other output dropped or filled a packet.
 
-The table below was measured under the previous rule, in which a position
-refused a slot stayed a hole: the head of its stream waited there until the
-hole expired, about L + T x TICK / P_s slices after its position, or until F
-passed it, and while the streams' waits kept the output at its cap, every
-refusal made a new hole. That rule needed a slot for every packet that a
-stream receives after its last overrun, 14 per stream or 224 for the output
-beside about 192 for the other outputs, which no setting of
-the caps could give, and had no bound at L = 4 and T = 100. The table below
-lists the last drop at the stalled output after a stall
-of 50,000 cycles under target 1's load at the reset caps, counted from the
-cycle it was ready again. The rows at L = 8 are the tests review_r5_stall and
-review_r5_stall_gaps of make test. The others are runs of the same scenario
-with L, J (equal to L) and T changed and 6,400 packets per input, which are
-not part of the test list.
+The table below lists runs of the review_r5_stall scenario with 6,400
+packets per input, J = L and ADMIT = 64, after a stall of 50,000 cycles
+under target 1's load, which are not part of the test list. The last drop
+at the stalled output is counted from the cycle it was ready again, and the
+bound of each run, taken from its measured terms, was 78,466 cycles. The
+observed outputs of the runs at the reset caps were the same at every L and
+T, as condition 5 says.
 
-=====  =========  ==========================================================
-L      T          Last drop at the stalled output
-=====  =========  ==========================================================
-4      12 to 60   67,665 cycles
-4      70         73,980 cycles
-4      80         94,742 cycles
-4      100        none within 276,000 cycles, 38 % of its packets dropped
-5, 6   100        none within 276,000 cycles, 46 % and 49 % dropped
-8      100        92,201 cycles, and 112,855 with mid-packet input gaps
-=====  =========  ==========================================================
+=====  ===========  ===================  ============================  ==================
+L      T            STREAM_CAP,          Last drop at the stalled      Other outputs
+                    OUTPUT_CAP, ADMIT    output
+=====  ===========  ===================  ============================  ==================
+4      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
+5      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
+6      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
+8      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
+4      100          16, 96, 1,024        64,843 cycles (1,526 drops)   0 drops, 0 fills
+=====  ===========  ===================  ============================  ==================
+
+Under the rule before refused positions, a position refused a slot stayed a
+hole until it expired or F passed it, and at L = 4 and T = 100 the stalled
+output of the same scenario did not recover within 276,000 cycles.
 
 7.5 Fill packets
 ----------------
