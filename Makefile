@@ -135,9 +135,11 @@ coverage:
 # -----------------------------------------------------------------------------
 # Formal proofs at the small size
 # -----------------------------------------------------------------------------
+FORMAL_JOBS ?= $(JOBS)
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults applied to copies of the RTL
@@ -160,7 +162,7 @@ release:
 	@rm -f $(RELEASE_RESULTS)
 	@$(MAKE) --no-print-directory -k $(SUB_JOBS) TEST_WALL=$(TEST_WALL) $(RELEASE_RESULTS) || true
 	@status=0; scripts/summary.sh release $(KNOWN_FAIL) $(RELEASE_RESULTS) || status=1; \
-	 FORMAL_SET=release formal/run.sh $(BUILD)/formal_release || status=1; exit $$status
+	 FORMAL_SET=release FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD)/formal_release || status=1; exit $$status
 
 # Run one test by name, for example make one TEST=unit_buffer
 one:
