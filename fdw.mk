@@ -22,13 +22,16 @@ FDW_MACRO_MODELS = $(foreach m,$(FDW_MACROS),$(PDK_SRAM)/verilog/$(m).v) \
                    $(PDK_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
                    $(PDK_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 FDW_SLANG     ?= slang -q
+# Small build of the formal proofs
+FDW_SMALL_PARAMS := -GMAP_DEPTH=16 -GMODEL_DEPTH=4 -GPAYLOAD_SHIFT=2
 
 # -----------------------------------------------------------------------------
 # Tests, longest first as listed
 # -----------------------------------------------------------------------------
 FDW_TESTS        := $(shell sed -e 's/#.*//' dv/tests/fdw_tests.txt 2>/dev/null | xargs)
 FDW_TEST_RESULTS := $(foreach t,$(FDW_TESTS),$(BUILD)/test/$(t).result) \
-                    $(BUILD)/test/fdw_accuracy.result $(BUILD)/test/unit_fdw_weight.result
+                    $(BUILD)/test/fdw_accuracy.result $(BUILD)/test/unit_fdw_weight.result \
+                    $(BUILD)/test/unit_fdw_tables.result
 FDW_KNOWN_FAIL   := dv/tests/known_failures.txt
 FDW_LINT_TARGETS := fdw-lint
 FDW_ELAB_TARGETS := fdw-elab
@@ -45,11 +48,13 @@ fdw-lint:
 	@mkdir -p $(BUILD)/fdw_lint
 	$(VERILATOR_LINT) -f $(FDW_RTL_F) --top-module $(FDW_TOP)
 	$(VERILATOR_LINT) -f $(FDW_RTL_F) -f $(FDW_CHECK_F) --top-module $(FDW_TOP)
+	$(VERILATOR_LINT) -f $(FDW_RTL_F) --top-module $(FDW_TOP) $(FDW_SMALL_PARAMS)
 	@printf '%s\n' '`verilator_config' 'lint_off -file "$(PDK_SRAM)/*"' > $(BUILD)/fdw_lint/kit.vlt
 	$(VERILATOR_LINT) $(BUILD)/fdw_lint/kit.vlt -f $(FDW_RTL_F) -DCPR_SRAM_MACROS -DFUNCTIONAL \
 	  $(FDW_MACRO_MODELS) --top-module $(FDW_TOP)
 	$(FDW_SLANG) -f $(FDW_RTL_F) --top $(FDW_TOP)
 	$(FDW_SLANG) -f $(FDW_RTL_F) -f $(FDW_CHECK_F) --top $(FDW_TOP)
+	$(FDW_SLANG) -f $(FDW_RTL_F) --top $(FDW_TOP) $(subst -G,-G ,$(FDW_SMALL_PARAMS))
 	$(FDW_SLANG) -f $(FDW_RTL_F) -DCPR_SRAM_MACROS -DFUNCTIONAL $(FDW_MACRO_MODELS) --top $(FDW_TOP)
 	@echo "fdw-lint: passed"
 
@@ -60,6 +65,8 @@ fdw-elab:
 	@mkdir -p $(BUILD)/fdw_elab
 	$(call syn_elab,$(FDW_RTL_F),$(FDW_TOP),$(BUILD)/fdw_elab/elab.log) \
 	  || { cat $(BUILD)/fdw_elab/elab.log; exit 1; }
+	$(call syn_elab,$(FDW_RTL_F) $(FDW_SMALL_PARAMS),$(FDW_TOP),$(BUILD)/fdw_elab/elab_small.log) \
+	  || { cat $(BUILD)/fdw_elab/elab_small.log; exit 1; }
 	@echo "fdw-elab: passed"
 
 # -----------------------------------------------------------------------------
@@ -77,10 +84,11 @@ $(BUILD)/test/fdw_%.result:
 	@d=$(BUILD)/test/fdw_$*; mkdir -p $$d; rm -f $$d/test.stim; \
 	 if [[ -f dv/tests/cases/fdw_$*.stim ]]; then cp dv/tests/cases/fdw_$*.stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_fdw_stim.py fdw_$* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
-	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL fdw_$* no stimulus (see $$d/stim.log)" > $@; \
-	 elif ! $(call sim_run_random,$(FDW_TB_F),tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(FDW_TOP)); then \
-	   if grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL fdw_$* build error (see $$d/sim.log)" > $@; \
-	   else echo "FAIL fdw_$* simulator exit (see $$d/sim.log)" > $@; fi; \
+	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL fdw_$* no stimulus (see $$d/stim.log)" > $@; exit 0; fi; \
+	 status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(FDW_TB_F),tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(FDW_TOP)) || status=$$?; \
+	 if (( status == $(WALL_EXIT) )); then echo "FAIL fdw_$* wall-clock limit of $(TEST_WALL) s reached" > $@; \
+	 elif (( status != 0 )) && grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL fdw_$* build error (see $$d/sim.log)" > $@; \
+	 elif (( status != 0 )); then echo "FAIL fdw_$* simulator exit (see $$d/sim.log)" > $@; \
 	 else $(PYTHON) dv/model/cpr_fdw_compare.py fdw_$* --stim $$d/test.stim --log $$d/observed.log \
 	   > $$d/compare.log 2>&1; scripts/verdict.sh fdw_$* $$d/compare.log > $@; fi
 	@cat $@
@@ -99,11 +107,26 @@ $(BUILD)/test/unit_fdw_weight.result:
 	@d=$(BUILD)/test/unit_fdw_weight; mkdir -p $$d; \
 	 if ! $(PYTHON) dv/model/cpr_fdw_vectors.py --out $$d/vectors.txt > $$d/vectors.log 2>&1; then \
 	   echo "FAIL fdw_weight no vectors (see $$d/vectors.log)" > $@; \
-	 elif $(call sim_run,dv/unit/fdw_weight/tb.f,tb_fdw_weight,$(SEED),+vectors=$$d/vectors.txt,$$d/sim.log); then \
+	 elif timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_weight/tb.f,tb_fdw_weight,$(SEED),+vectors=$$d/vectors.txt,$$d/sim.log); then \
 	   scripts/verdict.sh fdw_weight $$d/sim.log > $@; \
+	 elif (( $$? == $(WALL_EXIT) )); then echo "FAIL fdw_weight wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
 	   echo "FAIL fdw_weight build error (see $$d/sim.log)" > $@; \
 	 else echo "FAIL fdw_weight simulator exit (see $$d/sim.log)" > $@; fi
+	@cat $@
+
+# The tables testbench holds its own model, and its stimulus comes from fixed
+# seeds inside the testbench
+$(BUILD)/test/unit_fdw_tables.result:
+	@d=$(BUILD)/test/unit_fdw_tables; mkdir -p $$d; \
+	 if timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_tables/tb.f,tb_fdw_tables,$(SEED),,$$d/sim.log); then \
+	   scripts/verdict.sh fdw_tables $$d/sim.log > $@; \
+	 elif (( $$? == $(WALL_EXIT) )); then echo "FAIL fdw_tables wall-clock limit of $(TEST_WALL) s reached" > $@; \
+	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
+	   echo "FAIL fdw_tables build error (see $$d/sim.log)" > $@; \
+	 elif grep -qE '^fdw_tables: [0-9]+ passed, [1-9]' $$d/sim.log; then \
+	   scripts/verdict.sh fdw_tables $$d/sim.log > $@; \
+	 else echo "FAIL fdw_tables simulator exit (see $$d/sim.log)" > $@; fi
 	@cat $@
 
 # -----------------------------------------------------------------------------

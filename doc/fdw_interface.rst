@@ -55,8 +55,11 @@ of b when d(a, b) > 0.
 2. Every packet is weighted wholly from one copy of each table, and its
    output header carries the epoch of that copy. A commit with boundary B
    applies to every packet with n at or after B, and to none before it. A
-   re-base (section 7.3) is the exception: it applies to the packets looked
-   up after it.
+   re-base (section 7.3) is the exception in two ways. It applies only to
+   the packets looked up after it. It also forgets R, so a packet before the
+   boundary of the last retired commit that is looked up while the re-base
+   is armed is not stale, and when it also lies before the re-base boundary
+   it is weighted by the active epoch, which is the epoch of that commit.
 3. Packets leave in the order in which their headers were taken.
 4. The output is a function of the input bytes, the tables and the
    registers as given in sections 5 and 6, with no other rounding.
@@ -95,8 +98,9 @@ s_axis_tlast     in         1      last beat of the packet
 s_axis_tready is a register output and never depends on m_axis_tready in the
 same cycle. While the output is ready it stays high, so the input takes one
 beat in every cycle, with two exceptions: the completion of a truncated
-packet (section 5.2) can hold tready low for up to P + 2 cycles, and tready
-falls when the output has been stalled long enough to fill the data FIFO.
+or stopped packet (sections 5.2 and 5.4) can hold tready low for up to
+P + 2 cycles, and tready falls when the output has been stalled long enough
+to fill the data FIFO.
 
 3.3 Packet output
 -----------------
@@ -115,7 +119,14 @@ m_axis_tlast     out        1      last payload beat
 
 tvalid, tdata, tkeep and tlast never depend on m_axis_tready in the same
 cycle. Once tvalid is high it stays high with the beat unchanged until the
-beat is taken. tvalid can be low between beats of one packet.
+beat is taken.
+
+A packet whose input beats came without gaps, header to tlast, leaves
+without gaps: from its header beat to its tlast beat, m_axis_tvalid stays
+high in every cycle that follows a cycle with m_axis_tready high. To keep
+this rule the header waits in the engine until the weight of the first
+payload beat is ready. A packet whose input had a gap can have tvalid low
+between its beats.
 
 3.4 APB4 slave
 --------------
@@ -238,6 +249,44 @@ sets the malformed cause. A packet whose lookup returns sequence error,
 stale or unmapped is dropped and counted once under that result. A dropped
 packet's beats are taken and discarded up to and including tlast, and
 framing faults of a dropped packet are not counted.
+
+5.4 Stopped input
+-----------------
+
+A packet is open from the edge at which its header is taken without tlast
+until the edge at which its tlast or its payload beat P - 1 is taken. An
+open packet waits in every cycle in which s_axis_tvalid is low and
+s_axis_tready is high. The wait count of the packet restarts at every beat
+taken and holds in cycles with tready low, so an output that stalls and
+fills the data FIFO never trips the limit.
+
+When the wait count reaches INPUT_STOP, the packet is stopped at the end of
+that waiting cycle. The engine then completes it as a truncated packet
+(section 5.2): the missing payload beats are sent as zero samples, the
+packet is counted once as malformed and sets the malformed cause, and it
+leaves. A stopped packet also sets the input stop cause (section 8.2). A
+stopped packet that is dropped (section 5.3) is completed and discarded, is
+not counted again, and still sets the input stop cause.
+
+The rest of the stopped packet, when it comes, is taken and discarded up to
+and including its next tlast. Its beats are not headers, are not counted in
+any counter and are not subject to the limit. Note that a source which
+starts a new packet after a stop without ending the stopped one loses that
+new packet as the tail.
+
+INPUT_STOP = 0 turns the limit off. The reset value of 256 cycles (4 us) is
+far above the gaps of a few cycles that a MAC's clock crossing makes, and
+below the hundreds of cycles of one slice, so a lost link holds a commit's
+swap for less than about one slice. A write of INPUT_STOP takes effect at
+the edge after it completes and does not restart the count of an open
+packet. If the count already equals or exceeds the new limit, the packet is
+stopped at the end of its next waiting cycle.
+
+A stopped packet's input is complete once its zero beats have entered the
+engine. For the locked registers (section 9.4) it stays held until the
+tlast of its discarded tail is taken, as an oversized packet does. A reset
+forgets the stopped packet, so a tail that comes after a reset is taken as
+a new packet whose first beat is a header (section 10).
 
 6 Weights
 =========
@@ -364,8 +413,10 @@ The context map has 1,024 entries indexed by {source, group}, and the
 antenna model 256 entries indexed by antenna number. Each has two copies.
 One copy of each is active, and the other is the shadow. APB writes go to
 the shadow. Both copies can be read over APB. After reset both copies of
-both tables are cleared to zero (map entries invalid, gains 0), which takes
-1,024 cycles, and until then every header is unmapped.
+both tables are cleared to zero (map entries invalid, gains 0). The clear
+ends at the 1,024th rising edge after the last edge at which rst_n is low,
+and STATUS.cleared is set at that edge. Every header looked up before then
+is unmapped.
 
 7.2 Lookup
 ----------
@@ -420,10 +471,15 @@ otherwise                                        H + 1      none, late commit
 ===============================================  =========  =================
 
 A late commit is counted, sets the late commit cause and STATUS.late. A
-re-base also forgets R. It is the recovery after the time base restarts. A
-re-base accepted while a commit is armed replaces that commit, with the
-shadow copies as they are, so software can recover when the armed boundary
-can no longer be reached.
+re-base also forgets R. It is the recovery after the time base restarts, and
+a kept R would then make every packet of the new time base stale. As a
+consequence, a header before the boundary of the last retired commit that is
+looked up while the re-base is armed is not stale. When its n also lies
+before N, it takes the active copies and is weighted by the epoch of that
+commit, which is the exception to invariant 2 of section 2. A re-base
+accepted while a commit is armed replaces that commit, with the shadow
+copies as they are, so software can recover when the armed boundary can no
+longer be reached.
 
 A command takes effect at the rising edge at which its APB write completes.
 When a lookup falls on that same edge, the lookup comes first and the arm
@@ -434,37 +490,50 @@ otherwise.
 7.4 Retirement and swap
 -----------------------
 
-An armed commit retires at the first lookup of a header with
-d(n, B) >= LAG that is not a sequence error. It also retires at the edge at
-which the idle count reaches IDLE while d(B, H) <= 1, so that no sequence
-between H and B can turn stale. The idle count restarts at every lookup that
-is not a sequence error, is held at zero while a packet of epoch E is in
-flight, and counts every other cycle. A lookup on the edge at which the
-count would reach IDLE comes first and restarts it. IDLE = 0 turns the idle
-rule off. From retirement on, R = B and packets with n before B are stale
-(section 7.2). Because B never lies more than one slice ahead of H at
-retirement, R can never be ahead of a later boundary.
+An armed commit retires at the first lookup of a header with d(n, B) >= LAG
+that is not a sequence error. It also retires at the edge at which the idle
+count reaches IDLE while d(B, H) <= 1, so that no sequence between H and B
+can turn stale. The idle count restarts at every lookup that is not a
+sequence error, is held at zero while a packet of epoch E is in flight, and
+counts every other cycle. A lookup on the edge at which the count would
+reach IDLE comes first and restarts it. IDLE = 0 turns the idle rule off.
+From retirement on, R = B and packets with n before B are stale (section
+7.2). Because B never lies more than one slice ahead of H at retirement, R
+can never be ahead of a later boundary. When d(H, B) > K already holds at
+the retirement, R = B makes no header stale, because every header that is
+not a sequence error lies at or after H - K, and R is then forgotten by the
+rule of section 7.2.
 
-A packet is in flight from its lookup to its last antenna model read. The
-swap waits until no packet of epoch E is in flight. The copies then swap
-roles and E becomes E + 1. The map and model entries written since the
-previous commit are then copied from the new active copy into the new shadow
-copy. The copy-back reads the active map in cycles without a lookup and the
-active model in cycles without a model read of the weight path, and it has
-priority over APB reads of the active copies. While every input packet has
-at least one payload beat it ends within 16 + 2 Dm + (P + 1) Da cycles of
-the swap, where Dm and Da are the numbers of map and model entries written
-since the previous commit. A run of dropped header-only packets delays the
-map copy by one cycle for each of their lookups. The commit is then done:
-STATUS.busy clears, the commit done cause is set, and the shadow can be
-written again.
+A packet is in flight from its lookup until its last payload beat has
+entered the weight path, which is at or after its last antenna model read. A
+packet counts as in flight on the edge at which that beat enters. The swap
+takes place at the first edge before which no packet of epoch E is in
+flight, so it falls on the edge after the last such beat and never on that
+edge. The copies then swap roles and E becomes E + 1. The map and model
+entries written since the previous commit are then copied from the new
+active copy into the new shadow copy. The copy-back reads the active map in
+cycles without a lookup and the active model in cycles without a model read
+of the weight path, and it has priority over APB reads of the active copies.
+While every input packet has at least one payload beat it ends within
+16 + 2 Dm + (P + 1) Da cycles of the swap, where Dm and Da are the numbers
+of map and model entries written since the previous commit. A run of dropped
+header-only packets delays the map copy by one cycle for each of their
+lookups. The commit is then done: STATUS.busy clears, the commit done cause
+is set, and the shadow can be written again.
 
 A packet stalled in the engine across a retirement keeps its epoch and copy.
-Its remaining model reads are made before the swap, because a packet is in
-flight until its last model read and the swap waits for it. The input must
-complete every packet that it starts, as a MAC does, because a packet whose
-input stops in mid-payload stays in flight and holds the swap until it ends
-or the engine is reset.
+Its remaining model reads are made before the swap, because the packet is in
+flight until its last payload beat has entered the weight path and the swap
+waits for it. A packet whose input stops in mid-payload holds the swap until
+the input stop limit completes it (section 5.4). With INPUT_STOP = 0 it
+holds the swap until its input ends or the engine is reset.
+
+The idle count runs while no commit is armed. A count that reached IDLE
+before a commit is armed retires that commit at the first edge after the
+arm at which d(B, H) <= 1 holds and no lookup restarts the count and no
+packet of epoch E is in flight. The commit done cause is set at the edge at
+which STATUS.busy clears, so a read that sees busy clear also sees the
+cause.
 
 7.5 Outcomes where requests meet
 --------------------------------
@@ -480,6 +549,9 @@ shadow read while a commit is in progress              pslverr
 active read during a copy-back                         completes, after wait states
 commit command while a commit is in progress           refused unless a re-base of an armed commit
 command or table write on the edge busy clears         refused, busy is taken before the edge
+read of the active copy across a swap                  data of the copy active when its RAM read
+                                                       was issued
+INPUT_STOP write while a packet is open                applies from the next edge, count kept
 RUN, LAYOUT, SHIFT or CHANNEL_STEP write while a       pslverr, nothing written
 commit is in progress or a packet is held
 locked write and a header taken on one edge            write accepted, the header uses the new value
@@ -508,7 +580,7 @@ i   Counter           Counts
 ==  ================  =========================================================
 0   packets in        headers taken at the input, every packet once
 1   packets out       packets whose last beat left the output
-2   malformed         packets dropped by header checks, or repaired
+2   malformed         packets dropped by header checks, or repaired or stopped
 3   sequence error    headers more than J ahead of H or K behind it
 4   unmapped          headers with an invalid entry or A0 + A > 256
 5   stale             headers before the retired boundary
@@ -527,7 +599,7 @@ counted as malformed and also leave, and packets with a range error leave.
 8.2 Interrupt
 -------------
 
-IRQ_STATUS holds nine sticky causes, set by the events below and cleared by
+IRQ_STATUS holds ten sticky causes, set by the events below and cleared by
 writing 1 to their bits. irq is high in the cycle after any cause is set with
 its IRQ_ENABLE bit set.
 
@@ -543,6 +615,7 @@ Bit  Cause           Set by
 6    stale           a stale header
 7    range error     a packet with a delay out of range
 8    saturation      a saturated sample
+9    input stop      a packet stopped by the input stop limit
 ===  ==============  ============================================
 
 9 Registers
@@ -570,8 +643,9 @@ Address  Name            Access          Reset        Fields
 0x028    STATUS          RO              0x00000000   section 9.2
 0x02C    HIGHEST         RO              0x00000000   H, 0 while unset
 0x030    BOUNDARY        RO              0x00000000   B of the armed or last commit
-0x040    IRQ_STATUS      RW1C            0x00000000   [8:0] causes
-0x044    IRQ_ENABLE      RW              0x00000000   [8:0] cause enables
+0x034    INPUT_STOP      RW              0x00000100   [15:0] input stop limit in cycles, 0 off
+0x040    IRQ_STATUS      RW1C            0x00000000   [9:0] causes
+0x044    IRQ_ENABLE      RW              0x00000000   [9:0] cause enables
 0x080    TABLE_INDEX     RW              0x00000000   [9:0] index, bit 16 model table
 0x084    TABLE_OP        WO, reads 0     0x00000000   [1:0] operation, section 9.3
 0x090    TABLE_DATA 0-5  RW              0x00000000   staging words, section 9.3
@@ -587,7 +661,8 @@ set.
 =======  ==========  ===============================================
 Bits     Name        Meaning
 =======  ==========  ===============================================
-0        busy        a commit is armed, retiring or copying back
+0        busy        a commit is armed, retiring or copying back, and
+                     clears at the edge that sets the commit done cause
 1        armed       a commit is armed and not retired
 2        h_valid     H is set
 3        cleared     the clear after reset has finished
@@ -615,9 +690,35 @@ Op  Name              Action
 
 Operations 1 and 3 are refused with pslverr while a commit is in progress.
 An index above 255 for the model table is refused with pslverr. Operation 2
-completes at any time, after wait states while the copy-back or the weight
-path uses the active copy. Every write marks its entry as written since the
+completes at any time. Every write marks its entry as written since the
 previous commit.
+
+Every table operation takes wait states. Once the clear after reset has
+finished (section 9.4), the access phase of a TABLE_OP write lasts the
+number of cycles below, counted from its first cycle with penable high up
+to and including the cycle with pready high.
+
+======================  ==========================================
+Operation               Access phase
+======================  ==========================================
+0, none                 2 cycles
+1, write                2 cycles
+3, read shadow          3 or 4 cycles
+2, read active          3 to P + 3 cycles outside a copy-back
+refused                 1 to 3 cycles
+======================  ==========================================
+
+A read completes two cycles after the cycle in which its RAM is read, and
+that is its first access cycle when the RAM is free then. The weight path
+and the copy-back come before APB operations on the active copies. The
+weight path leaves each active RAM free at least once in every P + 1
+cycles. An operation 2 that meets the copy-back of its table waits until
+that copy-back has ended (section 7.4) and then as above.
+
+An operation 2 returns the entry of the copy that was active at the edge at
+which its RAM read was issued. When a swap falls in its wait states, this
+can be the copy that was active before the swap. An operation 2 started
+after the commit done cause is set always returns the new active copy.
 
 The staging words of each table are laid out as below. Words not listed
 read 0 after a read operation and are ignored by a write.
@@ -681,5 +782,137 @@ Item                                                   Figure
 input and output rate, back-to-back packets,           one beat per cycle
 output ready
 header beat in to header beat out, idle output         32 cycles or fewer
+output gaps in a packet whose input had none           none (section 3.3)
 copy-back after a swap                                 section 7.4
 =====================================================  =======================
+
+12 Protocol model results
+=========================
+
+The commit and copy-back protocol of the tables was model-checked in Murphi
+in two models, which are kept in dv/protocol and are run by make model,
+outside make ci. The protocol model treats the ingress, the tables, the
+weight path and the control unit as processes exchanging messages, and a
+message that the state of its receiver does not expect is an error. The
+pipeline model advances one clock cycle per step and follows the tables as
+built (Campobasso-PR Weighting Engine Microarchitecture, section 4): the
+lookup decision, map read and entry check in three stages, the commit states,
+the in-flight count per copy with the take-back of an unmapped lookup, the
+idle count, the two copy-back schedulers with their pending and write
+registers, the single-port RAMs with the ranks of section 4.5 of that
+document, and the APB access states.
+
+Both models check the following:
+
+- every map and model read of a packet returns the contents of the epoch
+  fixed at its lookup, also for a packet stalled across a retirement,
+- no accepted packet before the boundary of the commit that made the active
+  epoch is weighted by that epoch,
+- the swap is never taken while a packet of the old epoch is in flight, and
+  the pipeline model also checks that it is not held once none is,
+- the copy-back never writes a copy that a packet in flight still reads, and
+  in the pipeline model it never loses its RAM port,
+- the active copy always holds epoch E, the shadow copy holds the last
+  accepted writes outside the copy-back, and at the end of the copy-back it
+  holds every write, so no table write is lost,
+- APB reads return the contents of epoch E (active) or of the last writes
+  (shadow),
+- the in-flight count of each copy equals the packets of that copy between
+  their lookup and their last model read.
+
+A liveness property states that from every reachable state a state can be
+reached in which no commit is in progress, so every commit retires, swaps and
+finishes its copy-back once its conditions can hold. This also rules out
+deadlock.
+
+12.1 Sizes and results
+----------------------
+
+The models were checked at the size below. Two map entries and two antennas
+are loaded alike in both copies, and the shadow holds one changed map entry
+(made invalid) and one changed antenna, both marked for the copy-back, when
+the run starts. Sequences run modulo 16 from 14, so every run crosses the
+wrap, with J = 1, K = 3, IDLE = 2 and LAG of 1 and of 2. Each run has at
+most 3 headers at H - 1, H or H + 1 on either map entry, at most 2 packets
+between lookup and their last model read, each reading both antennas, at
+most 2 commit commands and one table operation (a write of antenna 0, or a
+read of antenna 1 from either copy). The commands are a commit or a re-base
+at N = H, H + 1 or H + 2 in the protocol model, and a commit at N = H or
+H + 1 or a re-base at N = H + 2 in the pipeline model. The weight path may
+stall a packet for any number of steps. The state counts and run times were
+measured with make model, on two threads, while the machine also ran other
+jobs (load average 10 to 25 on eight cores), so the times are upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - Weighting engine protocol
+     - 2,200,184
+     - 52 s
+     - no error
+   * - Weighting engine tables pipeline
+     - 2,849,837
+     - 72 s
+     - no error
+
+Two of the checks were seen to fail on deliberate faults in copies of the
+models. With a swap allowed while one packet of the old epoch is in flight,
+the pipeline model reports a swap during that packet. With the stale check
+left out, the protocol model reports a packet before the boundary weighted by
+the epoch of its commit.
+
+12.2 Findings and decisions
+---------------------------
+
+The models found no fault in the tables. They found one gap in the wording of
+this specification. A re-base forgets R (section 7.3), so a header before the
+boundary of the last retired commit that is looked up after a re-base is not
+stale. It is accepted and weighted by the active epoch, which is the epoch of
+that commit, although invariant 2 of section 2 says that a commit applies to
+no packet before its boundary. The protocol model reached it with a commit at
+N = H (late, B = H + 1), retired by idle time, a re-base at N = B and then a
+header at B - 1. The models now check the boundary of a commit only until the
+next re-base. Invariant 2 of section 2 and the re-base rule of section 7.3
+now state the same exception, and the top-level test fdw_rebase_forget runs
+the case that the protocol model reached.
+
+The following was settled while writing the models:
+
+- The in-flight count is kept per copy and not per epoch. The protocol model
+  checks that every packet of the active copy has epoch E and every packet of
+  the shadow copy epoch E + 1, so the two are the same. No lookup takes the
+  active copy once a commit retires, so the count of the old active copy only
+  falls until the swap.
+- The term of the swap condition that holds the swap for a lookup of the same
+  edge that takes the active copy is not needed. In the retiring state every
+  header before B is stale, and every other header takes the shadow copy.
+  With the term removed from a copy of the pipeline model every check still
+  passes. The tables keep it as a guard.
+- The copy-back writes the RAM output of the read one cycle earlier. A first
+  version of the pipeline model took the data of the read of the same cycle
+  and reported a lost table write. This was a slip of the model, not of the
+  tables.
+
+12.3 What the models leave out
+------------------------------
+
+The models leave out the clear after reset, headers more than one slice from
+H (so sequence errors arise only when a re-base moves H under a header in
+flight), more than 2 commands, 3 headers and one table operation per run,
+writes of the map table during the run, map and model indices other than the
+two modelled, refused and out-of-range table operations other than those made
+during a commit, the header checks, framing repair, the weight arithmetic,
+counters and the interrupt. The protocol model has no idle count of its own
+cycles. It counts idle time in steps in which no packet of epoch E is in
+flight and no lookup is waiting. Register writes of LAG, JUMP and IDLE during
+a run, and IDLE = 0, are not modelled. The models take a model read at the
+edge that addresses the RAM. The entry is registered one cycle later, after
+the in-flight count of its packet may have fallen, and this is safe only
+because the copy-back cannot write that copy before the third edge after the
+swap. That margin was derived from the microarchitecture and is not checked
+by the models.

@@ -116,7 +116,10 @@ lookup on that edge as still armed, and takes a packet as held from the edge
 after its header until its last beat leaves. A re-base accepted while a
 commit is armed keeps the commit's epoch, image and written-entry counts, and
 sets B = N, H = N - 1 and forgets R. Packets looked up before it keep the copy
-they were given.
+they were given. Every re-base forgets R, so a header before the boundary of
+the last retired commit that is looked up while the re-base is armed is
+accepted, and it takes the active copy when it also lies before N (section
+7.3).
 
 2.4 Windows and open entries
 ----------------------------
@@ -141,8 +144,10 @@ swap                                from the retirement to the drain bound of th
                                     of epoch E
 end of the copy-back                swap plus 16 + 2 Dm + (P + 1) Da, plus 2, plus one cycle
                                     for each dropped header-only packet looked up meanwhile
-last beat of a packet (drain bound) see below
-counter and cause events            their cycle plus 3 (registered updates)
+drain bound of a packet             see below
+counter and cause events            their cycle plus 6 (registered updates; the specification
+                                    gives no bound, and fdw_clear_race saw a sequence error
+                                    counted 4 edges after its lookup)
 register reads                      a change is surely visible two cycles after its edge
 ==================================  ============================================================
 
@@ -195,6 +200,47 @@ pslverr. The irq level is checked at every logged change, every APB
 completion and the end line, against the causes and enables that are surely
 or possibly set at that cycle. Inside every reset, from its first edge, irq
 must be low (section 10).
+
+Three port rules are checked in every test from lines that the testbench adds
+to the log. They are listed below.
+
+=====================  ======================================================================
+Check                  Rule
+=====================  ======================================================================
+gap-free output        a packet whose input had no cycle without a beat, header to tlast,
+                       has no cycle of m_axis_tvalid low after a cycle with m_axis_tready
+                       high, from its header to its tlast (section 3.3)
+input holds            while m_axis_tready has been surely high for 300 cycles, every run of
+                       s_axis_tready low starts within P + 2 cycles after a truncated
+                       packet's tlast or a stop, and ends by P + 2 cycles after it
+                       (section 3.2)
+busy and done          once a STATUS read shows busy clear after an accepted commit, every
+                       later read of IRQ_STATUS before a clear shows the commit done cause,
+                       and once the cause is read set no later STATUS read shows busy
+                       (section 7.4)
+=====================  ======================================================================
+
+The busy and done check judges a commit only when the done cause was cleared
+after the previous commit was seen done, because the cause is sticky. A STATUS read that shows busy clear while the
+model's windows leave the end of the commit open closes the commit at that
+read, so an active table read started after it must return the new copy
+(section 9.3).
+
+2.6 Input stop
+--------------
+
+The model finds every stopped packet from the wait runs of the log before it
+orders the events. The count of a packet restarts when the number of beats
+taken changes, grows by one in each cycle of a run with tvalid low and
+tready high, and holds in other runs. INPUT_STOP follows the accepted writes
+of the log, each from the edge after its completion, and returns to 256 at a
+reset. The packet is stopped at the first waiting cycle whose count reaches
+the limit in force at that edge, while no more than P beats after the header
+have been taken. Its payload beats from the first one not taken are zero, it
+is counted once as malformed when it leaves, and the input stop cause is
+expected at the stop even when the packet is dropped. Output timing and the
+packets out count run from the stop, and the lock of section 9.4 from the
+tlast of the tail.
 
 3 Accuracy Measurement
 ======================
@@ -257,8 +303,10 @@ Test                  Checks
 fdw_smoke             four map entries, 48 packets of 1 KiB at 10 Gb/s, table reads back
 fdw_throughput        back-to-back bursts at every size and every legal layout, output ready,
                       no lost cycle in or out within a burst
+fdw_load_short        fdw_load with 2,000 packets
 fdw_load              20,000 packets of 1,024 bytes at 10 Gb/s, 10 % tvalid gaps, tready random
                       at 80 % in 400-cycle spells between ready spells, every sample exact
+                      (release test)
 fdw_latency           header in to header out at an idle output, six packets of every size
 fdw_malformed         every malformed case of section 5 (checksum, version, size, truncation on
                       the header and on payload beats, oversize, partial tkeep in header and
@@ -289,6 +337,10 @@ fdw_rebase            (D3) time base restart to 0 from 0x70000000: sequence erro
                       replaced by a re-base while armed, and with the idle rule on retired
                       although sequence errors follow its last lookup. (D13) a re-base three
                       slices behind H, with a late packet after it and a stale one
+fdw_rebase_forget     a late commit at N = H retired by the idle rule, then a re-base at its
+                      boundary B with the idle rule off, headers at B - 1 and B - 3 weighted
+                      by the epoch of the late commit, headers from B on by the epoch of the
+                      re-base, and B - 1 stale once the re-base has retired by LAG
 fdw_corrupt_seq       (D3) corrupted sequences far ahead and behind, then a run of 300 packets
                       across 2^31 past the boundary and the 2^32 wrap, with no stale packet
 fdw_stall_retire      (D2) one antenna per beat, output stalled mid-packet while the next header
@@ -313,19 +365,151 @@ fdw_apb_rules         every pslverr rule of sections 9.4 and 7.5, strobes, range
                       a lookup
 fdw_commits           1,000 commits under fdw_load traffic, one source three slices behind so
                       that each commit leaves stale packets, both copies of each changed entry
-                      read back after its commit
+                      read back after its commit (release test)
+fdw_commits_short     fdw_commits with 100 commits
+fdw_input_stop        pauses before a payload beat one cycle short of the limit, at it and past
+                      it with a late tail, a stop right after the header, the limit lowered
+                      below the count and raised while a packet waits, the limit off, a limit
+                      of one cycle, a stopped packet dropped as unmapped and one dropped by its
+                      header check, a limit written with one strobe, and a packet queued
+                      behind each tail
+fdw_stop_commit       a packet stopped in mid-payload with a commit armed behind it at limits
+                      of 256, 400 and 60 cycles, the idle retirement and swap after the stop,
+                      the tail after the copy-back, and STATUS polled every 37 cycles with a
+                      read of IRQ_STATUS after each
+fdw_idle_arm          six commits armed at H + 1 long after the idle count reached IDLE, each
+                      polled from the arm with STATUS and IRQ_STATUS
+fdw_read_swap         active reads of a model and a map entry issued from 4 to 15 cycles after
+                      the header whose lookup retires the commit at LAG 0
+fdw_gap_free          bursts of four packets without gaps at every size and every legal layout
+                      with A up to 32, output ready
+fdw_clear_race        a sequence error against a W1C of its cause, then against a clear of its
+                      counter, each write swept over 13 edges around the header
+fdw_count_limit       every counter deposited 2 to 40 below 2^32 by the testbench, at the path
+                      that the Weighting Engine Microarchitecture gives, then driven past
+                      2^32 - 1 by packets in and out, saturated samples, malformed, sequence error,
+                      unmapped, stale and range error packets, late and refused commits, each
+                      read over APB as 0xFFFFFFFF
 fdw_random_1 to 3     five traffic phases of random pacing, gaps, tready mode, faults and flags,
                       separated by quiet gaps with random locked-register, table, interrupt
                       enable and commit changes
 fdw_accuracy          section 3
 ====================  =============================================================================
 
+4.1 Tables unit test
+--------------------
+
+The test unit_fdw_tables drives cpr_fdw_tables alone (dv/unit/fdw_tables).
+The testbench stands in for the ingress, the weight path and the control
+unit, and a cycle-level model in SystemVerilog (tb_fdw_tables_model_pkg)
+predicts every answer of the unit from the Campobasso-PR Weighting Engine
+Interface Specification, sections 7 and 9, with the interface timing of the
+Campobasso-PR Weighting Engine Microarchitecture, section 4. The model never
+reads the RTL, and the bound checker of the unit is compiled in, so a failed
+assertion fails the run.
+
+Input beats pass a five-stage delay line as in the ingress. A header makes
+its lookup request from stage 1, and every payload beat of an accepted
+packet reaches the weight path at stage 4, with one model read of the
+packet's copy for each antenna and the done of that copy on the last beat.
+Commands and table operations go out one at a time with a free cycle between
+them, as the control unit sends them. Input stalls hold a packet in flight
+for as long as a case needs.
+
+The specification bounds the end of the copy-back without fixing its edge,
+so the model takes that edge from the commit done and busy outputs, checks
+it against the bound, and follows the unit from there. The swap is checked
+on the edge that the state table of the microarchitecture gives, and the end
+of the clear on the 1,024th edge. The checks made in every cycle are listed
+below.
+
+=======================  ================================================================
+Item                     Check
+=======================  ================================================================
+lookup response          exactly three cycles after the request, result, and for an
+                         accepted header its copy, epoch, A0 and F0
+model entry              two cycles after the read, the entry of the copy named
+commit command           refused and late answers in the cycle of the command
+table operation          pslverr answer, read data of the copy named, no completion
+                         before the clear has finished, done within 4,096 cycles
+status                   H and its valid flag, B, E, armed, busy and cleared after
+                         every edge
+swap                     only while retiring, with no packet of epoch E in flight, and
+                         at the first edge at which none is
+copy-back                done pulse of one cycle within 16 + 2 Dm + (P + 1) Da cycles
+                         of the swap plus one cycle for each lookup meanwhile, busy
+                         cleared at the edge of the pulse or the edge after it
+clear                    cleared set at the 1,024th edge after the last reset edge
+both copies              every entry written before a commit read from both copies
+                         after it, with two other entries of each table in the
+                         directed cases
+=======================  ================================================================
+
+The directed cases are listed below. Each run checks that every meeting of
+the list was reached on its edge.
+
+==============================  ===============================================================
+Case                            Content
+==============================  ===============================================================
+clear                           lookups during the clear (unmapped, H moved), a read waiting
+                                for the end of the clear, cleared entries of both copies
+first_commit                    the whole model table and 16 map entries loaded and committed,
+                                packets before B on the cleared active copy
+arm_meets_lookup                a commit command on the edge of a lookup at N - 1, N and
+                                N + 1, and a re-base on the edge of a lookup at N
+rebase_meets_retirement         a re-base on the edge of the lookup that retires the commit
+idle_meets_lookup               a count already at IDLE retiring the commit at the edge after
+                                the arm, also at IDLE 1 and 2, an accepted and a stale header
+                                on the edge at which the count reaches IDLE, a sequence error
+                                on that edge, a packet in flight holding the count, an
+                                unmapped header leaving the count one edge after its lookup
+stale_and_swap_wait             a stale header on the edge after a retirement, and a packet
+                                of epoch E stalled for 300 cycles across the retirement
+busy_edges                      table writes every other cycle through six commits, meeting
+                                the swap edge and the edge busy clears, and commands every
+                                other cycle through two copy-backs in both phases
+refusals                        J and K on both sides of their limits, A0 + A = 256 and 257,
+                                commands beyond J, while armed and while retiring, writes and
+                                shadow reads during a commit, model index above 255, a late
+                                commit, a re-base 5,000 slices back forgetting R
+back_limit                      R forgotten past K, then 300 steps of J = 2^23 - 1 through
+                                half the sequence space with no stale header
+random                          five phases of 100,000 or 60,000 cycles at each payload size,
+                                1 to 32 antennas, IDLE off or 20 to 300, with random lookups,
+                                input stalls, quiet spells, commands, re-bases, table
+                                operations (active reads during copy-backs among them) and
+                                LAG, JUMP and IDLE changes
+reset_in_state                  reset while retiring with a packet in flight, while copying
+                                and while armed, each with a table read cut by the reset and
+                                one from the first cycle after it, then the clear (every
+                                entry of both copies read after the first reset, 16 of each
+                                table after the others) and a commit that must not wait for
+                                the packets lost in the reset
+==============================  ===============================================================
+
+The random phases draw from one fixed seed, so every run repeats the same
+stimulus, and ``+seed=N`` gives another stream for runs outside the suite.
+
+``make one TEST=unit_fdw_tables`` passes 1,640,331 checks in 457,395 cycles
+and about 6 s of wall time. It arms 2,579 commits, 203 of them late and
+1,021 of them re-bases that replace an armed commit, refuses 5,774 commands
+and completes 1,555 copy-backs, the longest in 267 cycles. Every swap fell on
+the first edge with no packet of epoch E in flight, and busy cleared on the
+edge at which the commit done pulse rose in all 1,555. The check accepts the
+edge after it as well.
+
+The unit test does not check the edge at which R is forgotten, which the
+ports show only once the sequence has wrapped, nor the order of the RAM port
+requesters, which it sees only through the copy-back bound and the read
+data.
+
 5 Target Measurements
 =====================
 
-The compare measures the targets below. The measured column gives the
-figures of the result target of each test, as ``make fdw-test`` runs it
-(``make BUILD=DIR DIR/test/NAME.result``), seed 1.
+The compare measures the targets below. The result column gives the
+figures of the result target of each test (``make one TEST=NAME``), seed 1.
+fdw_load and fdw_commits are the release tests, and the short forms are run
+by ``make fdw-test``.
 
 ===================  ============================================  ==========================  ==========================
 Test                 Measured                                      Target                      Result
@@ -333,22 +517,28 @@ Test                 Measured                                      Target       
 fdw_throughput       input cycles lost between headers of one      0 and 0                     0 and 0
                      burst, output cycles lost within and
                      between packets
-fdw_latency          output header cycle minus input header        32 cycles or fewer          11 cycles at every size
+fdw_gap_free         packets with gap-free input left with gaps    0                           0 of 184
+fdw_clear_race       last W1C edge leaving the cause set minus     1 (section 7.5)             1 (cause kept to +6, count
+                     last clear edge keeping the count                                         kept to +5)
+fdw_latency          output header cycle minus input header        32 cycles or fewer          24 cycles at every size
                      cycle, worst case per size
 fdw_load             packets of 1,024 bytes, rate from header      20,000 at 10 Gb/s or        20,000 at 10.000 Gb/s,
                      to header, packets exact                      more, all exact             all exact
 fdw_commits          commits accepted, packets exact, stale        1,000 commits, all exact    1,001 accepted (the first
                      drops                                                                     is the set-up), 0 refused,
                                                                                                26,819 exact, 1,001 stale
+fdw_load_short       as fdw_load                                   2,000 at 10 Gb/s or more,   2,000 at 10.000 Gb/s,
+                                                                   all exact                   all exact
+fdw_commits_short    as fdw_commits                                100 commits, all exact      101 accepted, 0 refused,
+                                                                                               2,751 exact, 101 stale
 fdw_commit_offsets   command edge minus lookup edge of the         every offset -4 to +4       -7 to +9, twice each
                      boundary header                               seen
 ===================  ============================================  ==========================  ==========================
 
 A burst is the set of packets queued at one stimulus time with ``pace
-full``. The first packet of a burst may leave its header before the weight
-path delivers its first payload beat, which section 3.3 allows. Its idle
-cycles are latency, not rate, so the compare prints them apart and counts
-only the gaps of later packets and between packets as lost output cycles.
+full``. The short forms check the same figures against their own packet and
+commit counts, and the full-length runs are listed in
+dv/tests/release_tests.txt rather than among the engine's tests.
 
 6 Cover Points
 ==============
@@ -388,6 +578,14 @@ unlisted address                                       fdw_apb_rules
 counter clear without all strobes                      fdw_apb_rules
 COMMAND with bit 0 clear                               fdw_apb_rules
 reset begun with irq high                              fdw_reset_traffic
+packet stopped by the input stop limit                 fdw_input_stop, fdw_stop_commit
+wait one cycle short of the input stop limit           fdw_input_stop
+input stop limit changed while a packet waits          fdw_input_stop
+tail of a stopped packet after the stop                fdw_input_stop, fdw_stop_commit
+busy seen clear inside the commit window               fdw_stop_commit
+idle count at IDLE before the arm                      fdw_idle_arm
+active read across a swap                              fdw_read_swap
+header before a boundary forgotten by a re-base        fdw_rebase_forget
 =====================================================  ===================
 
 The points of the first table other than the commit offsets are reached by
@@ -399,35 +597,52 @@ fate, but the compare does not check that those points were reached.
 
 The following is not checked:
 
-- The exact cycle of internal events (retirement by the idle rule, swap, end
-  of the copy-back, counter updates). Only the bounds of section 2.4 are
-  used, and accesses inside them are open.
+- The exact cycle of internal events at the ports (retirement by the idle
+  rule, swap, end of the copy-back, counter updates). Only the bounds of
+  section 2.4 are used, and accesses inside them are open. The tables unit
+  test checks the edges of retirement and swap at the ports of the tables
+  (section 4.1).
 - The drain bound rests on the performance figures, which the specification
   states as targets. A design slower than them can make an open entry look
   certain.
-- An event and a W1C of its cause, or a write clear of its counter, in the
-  same cycle (section 7.5). The stimulus cannot place them on one edge, and
-  the model allows either value for a cause or counter whose event window
-  meets the write.
-- Counter saturation at 2^32 - 1.
+- The edge of an event against a W1C or a counter clear, other than in
+  fdw_clear_race. The model allows either value when the event window meets
+  the write. fdw_clear_race finds the edge from the two sweeps and assumes
+  that the count and the cause of one event change on the same edge.
+- Counter saturation from a count that real events built up. fdw_count_limit
+  starts each counter from a deposited value.
 - The copy-back bound while a header-only packet is accepted, which the
   specification does not give. The model applies the bound of section 7.4
   as if every packet had a payload beat.
-- A command or table write on the edge at which busy clears. That edge lies
-  inside the copy-back window and cannot be placed from the stimulus, so
-  fdw_apb_rules sends commands every other cycle across the window and the
-  model accepts either answer inside it.
-- A re-base on the edge of a lookup that retires the commit. The model
-  follows the rule on the state before the edge (the re-base is accepted and
-  the retirement taken back), but no test places one there.
-- Whether the idle count holds at IDLE once it gets there. The model assumes
-  it does, so a commit armed after a quiet spell with d(B, H) <= 1 retires at
-  once, which every test's first commit relies on.
-- s_axis_tready, m_axis_tvalid and pready in the first cycle of a reset. The
-  log records only completed transfers, and the testbench checks these
-  levels from the second edge of a reset. irq is checked from the first edge
-  by the compare.
+- A command or table write on the edge at which STATUS.busy clears, at the
+  ports. That edge lies inside the copy-back window and cannot be placed
+  from the stimulus, so fdw_apb_rules sends commands every other cycle
+  across the window and the model accepts either answer inside it. The
+  tables unit test (section 4.1) checks that the tables refuse a command and
+  a table write on the edge at which their own busy clears, which is one
+  edge earlier. The refusal on the later edge is made by the control unit
+  and is checked only by the assertions of its bound checker, in a run that
+  happens to reach that edge.
+- A re-base on the edge of a lookup that retires the commit, at the ports.
+  The model follows the rule on the state before the edge (the re-base is
+  accepted and the retirement taken back), but no top-level test places one
+  there. The tables unit test checks it (section 4.1, case
+  rebase_meets_retirement).
+- The exact edge of an idle retirement at the arm, at the ports.
+  fdw_idle_arm checks with STATUS reads that it falls within four edges
+  after the arm (the idle window of section 2.4), and that busy and the done
+  cause agree. The tables unit test checks that it falls on the edge after
+  the arm (case idle_meets_lookup).
+- Which copy an active read spanning a swap returns. fdw_read_swap reaches
+  such reads, but the model allows either copy inside the swap window, so
+  the data is checked against the two copies and not against the edge of
+  the RAM read. The tables unit test also accepts either copy for an active
+  read that completes within four edges after a swap.
 - Cycle-level tvalid and tready protocol, which the testbench checks and
   reports as violation lines.
-- The input tready rules of section 3.2 (low for at most P + 2 cycles after a
-  truncated packet). Only the throughput test measures input gaps.
+- Input tready while the output is not surely ready, and in the first four
+  cycles after a reset.
+- A stop on the edge of an INPUT_STOP write. The tests place each write well
+  inside a pause.
+- A stopped packet with no payload beat that is dropped, which may or may not
+  delay the copy-back as a header-only packet does. No test sends one.

@@ -39,11 +39,14 @@ reset and says nothing beyond it. A cover task passes when every cover
 statement is reached within the stated number of cycles from reset, and a
 reach task when its trace is found within them.
 
-The last whole run of `make formal` took 11 minutes 19 seconds of wall
-time with FORMAL_JOBS=3 on the shared 8-core build machine (34 minutes of
-processor time) and ended with 16 passed, 0 failed and stream_prove as its
-one known failure. A proof is stopped after 2,500 s and then counts as
-failed. The run times in the table are from that run.
+The last whole run, formal/run.sh with FORMAL_JOBS=2 after the refused
+marks of the stream unit were added, took 33 minutes 22 seconds of wall time
+on the shared 8-core build machine while simulations ran beside it (34
+minutes of processor time) and ended with 16 passed, 0 failed and
+stream_prove as its one known failure. The run before it, with
+FORMAL_JOBS=3 on a quieter machine, took 11 minutes 19 seconds. A proof is
+stopped after 2,500 s and then counts as failed. The run times in the table
+are from the last run.
 
 .. list-table::
    :header-rows: 1
@@ -59,19 +62,19 @@ failed. The run times in the table are from that run.
      - stream unit, sections 4.2 and 4.3
      - smtbmc, yices
      - unbounded, k-induction with k = 2
-     - 403 s
+     - 404 s
      - undecided at the 400 s limit, known failure
    * - stream_bmc
      - stream commit answers, early check, flushes and attach, section 4.5
      - abc bmc3
      - bounded, 10 cycles
-     - 23 s
+     - 32 s
      - pass
    * - stream_cover
      - stream reachability, section 4.4
      - smtbmc, bitwuzla
      - cover, 15 cycles
-     - 80 s
+     - 102 s
      - pass
    * - freelist_prove
      - free list, section 3
@@ -89,74 +92,74 @@ failed. The run times in the table are from that run.
      - slot conservation, section 7
      - abc bmc3
      - bounded, 18 cycles
-     - 204 s
+     - 639 s
      - pass
    * - core_order
      - consecutive output of the watched stream, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 79 s
+     - 83 s
      - pass
    * - core_drop
      - late and duplicate packets never released or sent, section 7
      - abc bmc3
      - bounded, 20 cycles
-     - 168 s
+     - 426 s
      - pass
    * - core_fill
      - fill decision within T x TICK + 8 cycles of t_due, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 113 s
+     - 160 s
      - pass
    * - core_reach
      - covers of section 7.3 in one trace
      - abc bmc3
      - reach within 20 cycles
-     - 41 s
+     - 54 s
      - pass, trace found
    * - core_order_reach
      - two consecutive headers of the watched stream at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 62 s
+     - 71 s
      - pass, trace found
    * - core_fill_reach
      - first beat of the fill of s at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 42 s
+     - 55 s
      - pass, trace found
    * - core_drop_reach
      - tagged header written to the output FIFO, section 7.3
      - abc bmc3
      - reach within 20 cycles
-     - 27 s
+     - 32 s
      - pass, trace found
    * - core_epoch
      - arming, release route and epoch, header rewrite, section 8
      - abc bmc3
      - bounded, 21 cycles
-     - 140 s
+     - 202 s
      - pass
    * - core_move
      - the same across a move or detach, section 8
      - abc bmc3
      - bounded, 22 cycles
-     - 439 s
+     - 1,470 s
      - pass
    * - core_move_reach
      - header written after a commit that moves the watched stream, section
        8.3
      - abc bmc3
      - reach within 22 cycles
-     - 69 s
+     - 81 s
      - pass, trace found
    * - epoch_fill
      - fill decision of the earliest hole at T = 1, section 8
      - abc bmc3
      - bounded, 20 cycles
-     - 114 s
+     - 160 s
      - pass
 
 None of the five core properties is proved unbounded. Their bounded runs
@@ -262,12 +265,12 @@ The environment contracts are listed below.
 4.2 Reference and properties
 ----------------------------
 
-The harness keeps a reference of every stream (NE, held flags and slots, F)
-and of the flush, written from the window rules of the Campobasso-PR
-Interface Specification, sections 7 to 9. It is updated in the cycle in which
-the unit takes an event, which the harness derives from the commit, release
-and flush handshakes. The attach step of an arm sets NE and F to B and
-clears the held flags.
+The harness keeps a reference of every stream (NE, held flags and slots,
+refused marks, F) and of the flush, written from the window rules of the
+Campobasso-PR Interface Specification, sections 7 to 9. It is updated in the
+cycle in which the unit takes an event, which the harness derives from the
+commit, release and flush handshakes. The attach step of an arm sets NE and
+F to B and clears the held flags and the refused marks.
 
 The properties are checked at every cycle:
 
@@ -275,19 +278,24 @@ The properties are checked at every cycle:
   for its event slot;
 * every commit gets exactly one answer, one cycle after its event, and the
   answer is the reference verdict: late when d < 0 or the position is
-  decided, duplicate when it is held, held when it is inside the window, free
-  and not decided, and overrun otherwise, so a late or duplicate packet is
-  never held and never released;
-* a commit without a slot holds nothing, and is answered late where the
-  verdict would be held, while its overrun moves F as any other;
+  decided, duplicate when it is held or refused, held when it is inside the
+  window, free and not decided, and overrun otherwise, so a late or
+  duplicate packet is never held and never released;
+* a commit without a slot holds nothing and is answered late where the
+  verdict would be held, and there it marks its position refused (section
+  8.4 of the specification), while its overrun moves F as any other;
 * a commit answered late or duplicate by the early check at lookup is
   answered late, or late or duplicate, at its commit;
-* a release is taken only for a head that is held or decided and attached,
-  for its sequence, in the copy whose route names the asking output;
+* a release is taken only for a head that is held, refused or decided and
+  attached, for its sequence, in the copy whose route names the asking
+  output;
 * every release request gets exactly one answer, two cycles after its
   event, carrying the head NE of the stream, which then advances by one, so
   releases of a stream are consecutive and no position leaves twice;
-* a held head leaves with its own slot, and an unheld head leaves as a fill;
+* a held head leaves with its own slot, and an unheld head, refused or
+  decided, leaves as a fill, and the release clears the held flag and the
+  refused mark of the head;
+* the flush point counts refused positions as it counts held ones;
 * the route and epoch of a release answer are those of the copy that its
   sequence selects at the release (shadow and E + 1 at or past an armed B,
   active and E otherwise), and the route names the asking output;
@@ -302,9 +310,14 @@ the harness asserts, at every cycle, that the unit state equals the reference
 stage by stage. The invariants relate the event register, the contexts, the
 slot pointer RAM, the registered boundary, expiry and touched flags, the
 release and commit answer stages and the flush capture to the reference and
-the environment models. They also bound the sequence registers below 2^30,
-state that a stream attached nowhere holds nothing, and that a request or a
-releasable bit always names a head that is ready and not already in flight.
+the environment models. The refused bitmap of every context equals the
+reference marks, no position is both held and refused, and a refused
+position obeys the invariants of a held one: it lies at or below G, in the
+window, attached in the copy its sequence selects, and below B in a stream
+that a commit detaches. They also bound the sequence registers below 2^30,
+state that a stream attached nowhere holds nothing and has no mark, and that
+a request or a releasable bit always names a head that is ready and not
+already in flight.
 
 These invariants alone left the induction step open for 400 s. Three
 strengthening invariants were added: a stream that holds a position is
@@ -350,11 +363,14 @@ section 4.5, and at the core level by the bounded runs of sections 7 and 8.
 The cover task leaves out the assertions and uses fixed settings (L, T and
 prescaler 1, B = 1), sequence numbers below 16 and fixed slots. It asks for a
 held release answer, a late, a duplicate and an overrun commit answer, an
-accepted flush and a table swap. The held release answer is first reached at
-cycle 14 from reset. A fill release answer was also asked for, but a run of
-nine minutes did not reach it within 16 cycles, so it is not part of the
-task (section 6). The task runs with smtbmc and bitwuzla. With yices it took
-379 s on an idle machine and ran past its 480 s limit on a loaded one.
+accepted flush, a table swap, a commit without a slot that marks its
+position refused, and the release event of a refused head. The held release
+answer is first reached at cycle 14 from reset, the mark at cycle 8 and the
+release event of a refused head at cycle 12. A fill release answer of a
+decided head was also asked for, but a run of nine minutes did not reach it
+within 16 cycles, so it is not part of the task (section 6). The task runs
+with smtbmc and bitwuzla. With yices it took 379 s on an idle machine and ran
+past its 480 s limit on a loaded one.
 
 4.5 Bounded run
 ---------------
@@ -996,3 +1012,401 @@ when run alone.
   and its cut record copies.
 * Release order and fill identity, which belong to the stream proof
   (section 4).
+
+9 Weighting engine
+==================
+
+9.1 Build and harness
+---------------------
+
+The engine's proofs run at a small build of cpr_fdw_top, set by three
+parameters of the top level whose defaults give the full size. The values
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - Parameter
+     - Full build
+     - Small build
+     - Effect
+   * - MAP_DEPTH
+     - 1,024
+     - 16
+     - context map entries of each copy, and the length of the clear
+   * - MODEL_DEPTH
+     - 256
+     - 4
+     - antenna model entries of each copy, and the unmapped limit A0 + A
+   * - PAYLOAD_SHIFT
+     - 0
+     - 2
+     - payload beats of every size divided by 2^PAYLOAD_SHIFT
+
+With size code 0 the small build therefore has P = 2 payload beats, and A
+and C are 1 or 2 with A C at most 2. `make lint` checks the small build with
+Verilator and slang, and `make elab` elaborates it. The checkers under
+rtl/check assume the full size and are not bound in the small build.
+
+The harness (formal/fdw/cpr_fdw_formal.sv) instantiates cpr_fdw_top at the
+small build. The ingress with its input stop limit, the tables with their
+commit unit, copy-back scheduler and RAM port selection, the lanes' join and
+flow control, the egress with its header wait and every FIFO run as
+designed. The harness drives the packet input, the output tready, the commit
+commands and the input stop limit from free inputs. Byte 0 of every input
+beat carries its number, counted from 1, byte 7 of a header carries the
+sequence (0 to 255), and all other bytes are zero. At most four headers are
+taken in a run, and reset is applied once at the start.
+
+The input stop limit is a free input in every cycle, from 0 (off) to 15
+cycles, as if INPUT_STOP were written at any edge. Within the depths of
+section 9.4 a limit above about 20 cycles never stops a packet and acts as
+0, so the upper values of the 16-bit register add nothing to the bounded
+runs.
+
+9.2 Abstractions
+----------------
+
+The units and nets below are replaced or cut, and each row gives what the
+replacement leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Part
+     - Replacement
+     - Left out
+   * - weight path (cpr_fdw_phase, cpr_fdw_rotor)
+     - formal/fdw/cpr_fdw_phase_formal.sv and cpr_fdw_rotor_formal.sv. The
+       model reads and the packet release are the assignments of the real
+       phase unit. The gain of each model entry is taken at the stage of the
+       real unit and pushed into the real weight FIFO as the weight, with -1
+       as its imaginary part. A weight reaches the FIFO output 5 cycles after
+       its descriptor instead of 14.
+     - delay, frequency, phase and weight arithmetic, the quarter-wave table,
+       range errors and the real latency of the path
+   * - lanes (cpr_fdw_lane)
+     - formal/fdw/cpr_fdw_lane_formal.sv, with the stage loads of the real
+       lane. The unit weight of a header returns the sample unchanged, and
+       any other weight puts its low 16 bits in the upper half of lane 0 and
+       keeps the in-phase part of the sample in the lower half.
+     - products, rounding, shift and saturation
+   * - table RAMs
+     - The map read data of each copy is a constant entry (valid and A0
+       free, frequency 0). The model read data of copy c is a tag of c and
+       of the RAM address read in the cycle before, placed in the gain.
+     - table contents, table writes and the data moved by the copy-back
+   * - control unit
+     - The configuration is held at size code 0, LAYOUT as above, LAG 0 to
+       3, JUMP 1 to 15 and IDLE 0 to 7, chosen freely at reset. Commit
+       commands are one-cycle pulses with a free re-base bit and N from 0 to
+       255, in any cycle. The input stop limit is free in every cycle
+       (section 9.1). There are no table accesses.
+     - APB, register rules, counters, interrupt, settings changed under
+       traffic other than the input stop limit, and limits above 15
+   * - header check and clear
+     - The result of the header check is free for every header. The clear
+       index is held at its last value, so the clear ends one cycle after
+       reset.
+     - the checksum, version and size checks, partial tkeep, and the clear
+       itself
+
+A weight therefore names the copy and the model address that the packet
+read, and the output shows each beat's number beside the tag of its weight.
+
+9.3 Properties
+--------------
+
+The harness keeps a record of every header: its beat number, sequence,
+payload beats taken before tlast or the stop of the packet, the result of
+its header check, and for a looked-up header the copy and epoch that the
+Campobasso-PR Weighting Engine Interface Specification, section 7.2, gives
+it from the commit state before the lookup edge (the shadow copy and E + 1
+while a commit is armed or retiring and d(n, B) >= 0, the active copy and E
+otherwise). Lookups, answers and model reads are matched to the records in
+header order.
+
+The harness also keeps its own wait count by the rule of section 5.4 of the
+specification. A packet is open from its header without tlast until its
+tlast or payload beat P - 1 is taken. The count restarts at every beat
+taken, grows in each cycle with tvalid low and tready high, and holds
+otherwise. The packet is stopped at the end of the waiting cycle in which
+the count reaches the limit, and the beats that follow up to tlast are its
+discarded tail.
+
+The epoch task asserts in every cycle:
+
+* every accepted answer carries the recorded copy, epoch and the A0 of the
+  map entry of that copy;
+* every model read is made by the oldest accepted packet with reads left,
+  for its next antenna, from its recorded copy, and that copy holds the
+  packet's epoch: it is the active copy at E, or the shadow copy at E + 1
+  while a commit is armed or retiring (not while it copies back);
+* a swap never leaves an accepted packet of the old active copy with a model
+  read to make, and never falls on the edge of a counted lookup that takes
+  the old active copy;
+* E and the active copy change together, by one, and only at the end of a
+  retiring state;
+* every output header carries its packet's epoch and the weighted flag, and
+  every payload beat carries the tag of its packet's copy and of the antenna
+  of its beat.
+
+The stream task asserts in every cycle:
+
+* each lookup belongs to the next header that passed the check and carries
+  its sequence;
+* each sequence error, unmapped and stale event follows exactly one answer
+  with that result;
+* each output header belongs to the next packet in header order that was
+  not dropped, and that packet was accepted, so no packet leaves twice,
+  ahead of an earlier one or after a drop;
+* payload beat i of an output packet is input payload beat i of the packet,
+  or zero where a truncated or stopped packet was padded, there are exactly
+  P payload beats with tlast on the last only, and tkeep is all ones, so no
+  beat of a discarded tail leaves;
+* the input stop event is raised exactly one cycle after each stop of the
+  rule above and in no other cycle;
+* packets out plus counted drops never exceed headers in, and equal them
+  whenever the engine is idle and the input is at a header, so a stopped
+  packet is counted once and its tail never as a header. The drops here
+  include the headers that fail the check.
+
+The progress task holds the output ready and asserts:
+
+* a packet whose header was taken while the engine was idle sends its header
+  within 15 cycles, or is dropped. The cycles in which the input holds back
+  the packet's first payload beat are not counted. A header with tlast is
+  padded from the next cycle, and a stopped packet from the cycle of its
+  input stop event;
+* a stopped packet that was not dropped sends its last beat within 17
+  cycles of its input stop event;
+* s_axis_tready is never low for more than P + 2 cycles in a row, the limit
+  of section 3.2 of the specification;
+* an armed commit retires at the edge of a lookup that is not a sequence
+  error and has d(n, B) >= LAG, unless a command is accepted on that edge;
+* a retiring commit swaps within 2 cycles once no packet of the active copy
+  is in flight;
+* the copy-back after a swap ends within 16 cycles, the bound of section 7.4
+  of the specification with no entry written.
+
+The header waits in the egress until its first payload beat has reached it
+(section 3.3 of the specification), so the header bound is set by the weight
+of the first payload beat. The full engine takes 24 cycles (Campobasso-PR
+Weighting Engine Microarchitecture, section 2.6, measured by fdw_latency in
+`make test`), and the short weight path of section 9.2 saves 9 of them,
+which gives 15. The stop
+bound is that header bound followed by the P payload beats. The
+specification's 32 cycles apply to the full engine and are checked in
+simulation.
+
+The tables hold a packet in flight until the descriptor of its last payload
+beat, which comes after its last model read when an antenna spans several
+beats or the input pauses inside the last antenna. The swap bound is
+therefore counted from that descriptor, and the swap can come later than
+the point that section 7.4 of the specification names. A stopped packet's
+last descriptor belongs to its last pad beat.
+
+The properties are also concurrent assertions in cpr_fdw_top_check, bound
+to cpr_fdw_top in every engine test at full size, with queues of the
+accepted answers in place of the fixed record. It asserts the copy and epoch
+of every answer, that every model read takes the copy holding its packet's
+epoch, the epoch of every output header, the swap and epoch rules above,
+the sequence of every output header in answer order, that headers in equal
+packets out plus counted drops whenever the engine is idle between packets,
+the retirement at the lag and the swap bound. It keeps the same wait count
+as the harness and asserts the input stop event against it
+(a_input_stop_at_limit). Its header bound is the 32 cycles of the
+specification (section 11) for a header taken at an idle engine while the
+output stays ready, counted as in the progress task, and its swap bound
+counts from the last descriptor of every packet of the active copy in
+flight since its lookup. The antenna of each model read and the payload
+beats are not checked there, because the tests compare every output sample
+with the reference model.
+
+The balance of headers in against packets out and drops holds with stopped
+packets and discarded tails, because the checker follows the input framing
+by tlast as the engine does. A stopped packet is counted once, as a packet
+out or as a drop, and its tail is no header. All 31 engine tests and
+unit_fdw_weight pass with the checker, among them fdw_input_stop and
+fdw_stop_commit with stopped, dropped and stopped, and late-tail packets. In
+fdw_stall_retire, fdw_apb_rules and fdw_reset_traffic the output is stalled
+while a packet is open, and the input stop event stays as the rule gives it.
+
+9.4 Depth and results
+---------------------
+
+Every task is a bounded run from reset with abc bmc3: the epoch task to 21
+cycles, the stream and progress tasks to 24. A reach task asserts that its
+event never happens and passes when the engine finds the cycle at which it
+does, which shows that the event lies inside the depth of the bounded task
+named beside it, at whose depth it runs. The reach tasks and the first cycle
+of each event are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Task
+     - Event
+     - First cycle
+   * - fdw_done_reach
+     - commit done after a swap (progress)
+     - 7
+   * - fdw_stall_reach
+     - a packet stalled at the input across a retirement and the swap makes
+       its next model read from the new active copy (epoch)
+     - 10
+   * - fdw_retire_reach
+     - a swap after a retirement at which a packet of the old copy had
+       reads to make (epoch)
+     - 11
+   * - fdw_held_reach
+     - the swap of a commit that was pending while a packet of the old copy
+       was stopped by the limit (epoch)
+     - 16
+   * - fdw_latency_reach
+     - a header taken at an idle engine leaves at exactly the header bound
+       of 15 cycles (progress)
+     - 18
+   * - fdw_span_reach
+     - a payload beat at the output of a packet that had reads to make at a
+       retirement (epoch)
+     - 19
+   * - fdw_stop_reach
+     - the last beat of a stopped packet leaves at exactly the stop bound of
+       17 cycles (progress)
+     - 21
+   * - fdw_drop_reach
+     - the last beat of an accepted packet that follows a dropped one
+       (stream)
+     - 23
+
+The table below lists the proofs as run by formal/run.sh, the script of
+`make formal`, with FORMAL_ONLY set to the engine's proofs and FORMAL_JOBS=2,
+on the shared 8-core machine while other jobs ran. Each has its own
+wall-clock limit in formal/run.sh and fails when it reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 14 12 10 12
+
+   * - Proof
+     - Properties
+     - Kind and depth
+     - Limit
+     - Run time
+     - Result
+   * - fdw_epoch
+     - epoch atomicity and the swap, section 9.3
+     - bounded, 21 cycles
+     - 600 s
+     - 31 s
+     - pass
+   * - fdw_stream
+     - conservation, order, framing and the input stop, section 9.3
+     - bounded, 24 cycles
+     - 600 s
+     - 69 s
+     - pass
+   * - fdw_progress
+     - latency, stop, tready, retirement, swap and copy-back bounds,
+       section 9.3
+     - bounded, 24 cycles
+     - 300 s
+     - 22 s
+     - pass
+   * - fdw_drop_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 5 s
+     - pass, cycle 23
+   * - fdw_span_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 4 s
+     - pass, cycle 19
+   * - fdw_latency_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 3 s
+     - pass, cycle 18
+   * - fdw_retire_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 4 s
+     - pass, cycle 11
+   * - fdw_stall_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 3 s
+     - pass, cycle 10
+   * - fdw_done_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 3 s
+     - pass, cycle 7
+   * - fdw_stop_reach
+     - reach of section 9.4
+     - reach within 24 cycles
+     - 300 s
+     - 4 s
+     - pass, cycle 21
+   * - fdw_held_reach
+     - reach of section 9.4
+     - reach within 21 cycles
+     - 300 s
+     - 4 s
+     - pass, cycle 16
+
+The run took 77 s of wall time and 155 s of processor time for all eleven
+proofs. fdw_stream took 29 s in an earlier run of the same set without the
+balance between packets.
+
+The header and stop bounds are tight. With a header bound of 14 cycles the
+progress task fails at cycle 18 on a packet whose input had no gap, and
+fdw_latency_reach and fdw_stop_reach show each bound met exactly. The stream
+task fails at cycle 5 when the harness's stop rule is moved by one cycle,
+and at cycle 11 when the balance leaves out the failed header checks.
+The epoch and stream tasks were also run once each with a wrong
+expectation in the harness (a read from the active copy refused while a
+commit is pending, and beat numbers off by one), on the design as it was
+before the input stop limit, and both failed.
+
+9.5 Not proved
+--------------
+
+* Any property beyond the depth of its task (21 cycles for the epoch
+  properties, 24 for the others). Within the depth a run holds at most four
+  headers, one or two commits and the first packets after a swap. No
+  unbounded proof was attempted.
+* A stalled output never tripping the input stop limit. The data FIFO of 32
+  entries does not fill within the depth, so tready never falls while a
+  packet is open, and the hold of the wait count in such cycles is not
+  reached. The simulation checker covers it in the three tests named in
+  section 9.3.
+* Input stop limits above 15 cycles and the saturation of the 16-bit wait
+  count.
+* The arithmetic of the weight path and the lanes, which the unit and
+  top-level tests check against the reference model, and the real latency
+  of the weight path.
+* Table contents, APB table writes, the copy-back data and the dirty
+  vectors with entries set. The model and map reads are checked by copy and
+  address only.
+* The control unit, register rules, counters and the interrupt. Drops and
+  stops are checked at the ingress's event outputs, so the malformed count
+  of a stopped packet and the input stop cause are not proved.
+* The header check itself, partial tkeep, runs of more than four packets,
+  and sequences beyond 255, so the 2^32 wrap and the back limit K are not
+  reached.
+* The header bound for a header queued behind another packet, because it
+  depends on the latency of the weight path that the proof shortens.
+* Full payload sizes. PAYLOAD_SHIFT 2 gives two payload beats at size code
+  0.

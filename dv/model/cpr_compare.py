@@ -16,9 +16,10 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from cpr_model import (COUNTER_NAMES, INFINITY, LOOKUP_MAX, NUM_PORTS,  # noqa: E402
-                       PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STREAM_CAP, SIZE_BYTES,
-                       WINDOW, Model, Results)
-from cpr_packet import StimulusError, parse_log, parse_stimulus, unwrap  # noqa: E402
+                       NUM_SLOTS, PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STREAM_CAP,
+                       SIZE_BYTES, WINDOW, Model, Results)
+from cpr_packet import (StimulusError, parse_log, parse_stimulus, signed32,  # noqa: E402
+                        unwrap)
 
 CYCLE_HZ = 64e6
 
@@ -37,8 +38,12 @@ FIRST_FILL_CYCLES = 24
 
 # Recovery bound behind a stalled output, at a displacement of three
 RECOVERY_BACKLOG      = 4    # lag of a stream from before the stall
-RECOVERY_HELD         = 3    # displaced packets held on top of the window share
 RECOVERY_SLICES       = 6    # slices in which the displaced packets arrive late
+RECOVERY_RELEASED     = 11   # slots of the output released and not yet free (e)
+RECOVERY_ADMIT        = 64
+# A slot of another output counts from the header of its packet to this many
+# cycles after its last output beat, which covers the read and the free queue
+SLOT_FREE_SLACK       = 64
 # A release may run ahead of its first output beat by the packet on the wire
 # and the one being read, plus the presentation window
 RELEASE_AHEAD_PACKETS = 2
@@ -189,23 +194,132 @@ def longest_stall(model):
     return best
 
 
-def recovery_bound(streams, slice_cycles, beats, stall_cycles, stream_cap, output_cap):
-    """t_rec and its terms, or the reason why no bound applies."""
-    per_packet = beats + 1
-    busy = streams * per_packet
+def recovery_bound(streams, slice_cycles, beats, stall_cycles, output_cap):
+    """t_rec of the Interface Specification, section 7.4, with its terms and
+    b_c, or None when the output has no spare rate (condition 1)."""
+    busy = streams * (beats + 1)
     if slice_cycles <= busy:
-        return None, (f"S (P + 1) = {busy} cycles is not below P_s = {slice_cycles:.1f}, "
-                      "so the lag never falls")
+        return None, None, f"S (P + 1) = {busy} cycles, P_s = {slice_cycles:.1f}"
     rate = busy * slice_cycles / (slice_cycles - busy)
     backlog = math.ceil(stall_cycles / slice_cycles) + RECOVERY_BACKLOG
     overrun_end = max(0, backlog - WINDOW + 1) * rate
-    held = math.ceil((WINDOW + 1) * busy / slice_cycles) + RECOVERY_HELD
+    cap_lag = (output_cap - RECOVERY_RELEASED) / streams - 1
+    refusal_end = max(0, backlog - cap_lag) * rate
+    bound = max(overrun_end + RECOVERY_SLICES * slice_cycles, refusal_end)
     terms = (f"S {streams}, P_s {slice_cycles:.1f}, P {beats}, t_s {stall_cycles}, "
-             f"R {rate:.0f}, b_0 {backlog}, t_1 {overrun_end:.0f}, H {held}")
-    if streams * held > output_cap or held > stream_cap:
-        return None, (f"no bound, S x H = {streams * held} against OUTPUT_CAP {output_cap} "
-                      f"and H = {held} against STREAM_CAP {stream_cap} ({terms})")
-    return overrun_end + RECOVERY_SLICES * slice_cycles, terms
+             f"R {rate:.0f}, b_0 {backlog}, t_1 {overrun_end:.0f}, e {RECOVERY_RELEASED}, "
+             f"b_c {cap_lag:.2f}, t_2 {refusal_end:.0f}")
+    return bound, cap_lag, terms
+
+
+def recovery_conditions(streams, busy, slice_cycles, cap_lag, caps, lags, others,
+                        displacement, lag, admit):
+    """The conditions of section 7.4 that do not hold, as text."""
+    stream_cap, output_cap = caps
+    lag_sum, lag_max = lags
+    unmet = []
+    if slice_cycles <= busy:
+        unmet.append(f"1: S (P + 1) = {busy} cycles is not below P_s = {slice_cycles:.1f}")
+    if lag_sum is None:
+        unmet.append("2 and 3: no load outside the stall and the recovery to measure a_k")
+    else:
+        if lag_sum / streams > cap_lag:
+            unmet.append(f"2: mean a {lag_sum / streams:.2f} is above b_c {cap_lag:.2f}")
+        if lag_max + 3 > stream_cap:
+            unmet.append(f"3: a_max + 3 = {lag_max + 3} is above STREAM_CAP {stream_cap}")
+    if output_cap + others >= NUM_SLOTS:
+        unmet.append(f"4: OUTPUT_CAP + O = {output_cap + others} is not below {NUM_SLOTS}")
+    if displacement >= lag:
+        unmet.append(f"5: displacement {displacement} is not below L = {lag}")
+    if admit < RECOVERY_ADMIT:
+        unmet.append(f"6: ADMIT {admit} is below {RECOVERY_ADMIT} cycles")
+    return unmet
+
+
+def newest_lags(model, streams, windows):
+    """Largest sum over the streams and largest single value of a_k = n_k - NE_k
+    inside windows, or (None, None) when no event falls inside them. n_k is the
+    newest position whose header was taken and NE_k one past the newest
+    position whose first output beat was seen, which overstates a_k by the
+    releases not yet on the wire."""
+    events = []
+    starts = {}
+    for period in model.periods:
+        for stream in streams:
+            for run in period.runs.get(stream, []):
+                starts.setdefault(stream, run.start)
+                for packet in run.packets:
+                    if packet.header_cycle is not None:
+                        events.append((packet.header_cycle, 0, stream,
+                                       unwrap(packet.seq, run.start)))
+                for position, outputs in run.outputs.items():
+                    events.append((outputs[0].first, 1, stream, position))
+    events.sort()
+    newest = {stream: start - 1 for stream, start in starts.items()}
+    head = dict(starts)
+    total = 0
+    best_sum = best_max = None
+    for time, kind, stream, position in events:
+        before = newest[stream] - head[stream]
+        if kind == 0:
+            newest[stream] = max(newest[stream], position)
+        else:
+            head[stream] = max(head[stream], position + 1)
+        total += newest[stream] - head[stream] - before
+        if any(first <= time < last for first, last in windows):
+            best_sum = total if best_sum is None else max(best_sum, total)
+            value = newest[stream] - head[stream]
+            best_max = value if best_max is None else max(best_max, value)
+    return best_sum, best_max
+
+
+def other_slots(model, streams):
+    """Most slots that packets of the other outputs can own at one time: each
+    from its header to SLOT_FREE_SLACK cycles after its last output beat, or
+    to its latest commit when it was not sent."""
+    events = []
+    for packet in model.packets:
+        routes = packet.fate.get("routes", [])
+        if packet.header_cycle is None or not routes or \
+                any(stream in streams for _, stream in routes):
+            continue
+        end = packet.fate["commit"][1] if "commit" in packet.fate else packet.last_cycle
+        where = packet.fate.get("emitted")
+        if where is not None:
+            stream, position = where
+            run = model.last_armed(model.period_at(packet.header_cycle), stream,
+                                   packet.fate["lookup"][1])
+            outputs = run.outputs.get(position) if run is not None else None
+            if outputs:
+                end = outputs[0].last + SLOT_FREE_SLACK
+        events.append((packet.header_cycle, 1))
+        events.append((end + 1, -1))
+    events.sort()
+    best = count = 0
+    for _, change in events:
+        count += change
+        best = max(best, count)
+    return best
+
+
+def largest_displacement(model, streams):
+    """Largest number of positions by which a packet of the output's streams
+    follows a later sequence of its stream at the inputs."""
+    newest = {}
+    largest = 0
+    for packet in sorted(model.packets, key=lambda p: (p.header_cycle or 0, p.port)):
+        if packet.header_cycle is None:
+            continue
+        for _, stream in packet.fate.get("routes", []):
+            if stream not in streams:
+                continue
+            if stream in newest:
+                largest = max(largest, signed32(newest[stream] - packet.seq))
+                if signed32(packet.seq - newest[stream]) > 0:
+                    newest[stream] = packet.seq
+            else:
+                newest[stream] = packet.seq
+    return largest
 
 
 class SlotCount:
@@ -321,8 +435,30 @@ def measure_recovery(model, results, stim_path):
     period = model.period_at(ready)
     stream_cap = model.register_low(period, REG_STREAM_CAP, stall_first, ready)
     output_cap = model.register_low(period, REG_OUTPUT_CAP, stall_first, ready)
-    bound, terms = recovery_bound(len(streams), slice_cycles, beats, stall_cycles,
-                                  stream_cap, output_cap)
+    admit = model.register_low(period, REG_ADMIT, stall_first, ready)
+    bound, cap_lag, terms = recovery_bound(len(streams), slice_cycles, beats, stall_cycles,
+                                           output_cap)
+    # a_k is measured under the load without a stall: before it, and from t_rec
+    # to the end of that load, which the stimulus may mark before a probe
+    first_load = min(p.header_cycle for p in mine)
+    load_stop = INFINITY
+    with open(stim_path) as handle:
+        for line in handle:
+            match = re.search(r"check: output (\d+) load ends at cycle (\d+)", line)
+            if match and int(match.group(1)) == port:
+                load_stop = int(match.group(2))
+    windows = [(first_load, stall_first)]
+    if bound is not None:
+        windows.append((ready + bound, load_stop))
+    lags = newest_lags(model, streams, windows)
+    others = other_slots(model, streams)
+    unmet = recovery_conditions(len(streams), len(streams) * (beats + 1), slice_cycles,
+                                cap_lag, (stream_cap, output_cap), lags, others,
+                                largest_displacement(model, streams), period.config["lag"],
+                                admit)
+    if lags[0] is not None:
+        terms += f", sum of a_k {lags[0]}, a_max {lags[1]}"
+    terms += f", O {others}"
 
     dropped = set()
     for packet, _, _, _ in model.drops:
@@ -364,8 +500,7 @@ def measure_recovery(model, results, stim_path):
     for packet in rest[:10]:
         results.note(f"recovery: {packet.name()} dropped after output {port} was ready, "
                      f"no rule surely met at the ports")
-    # A cycle from which the stimulus expects no drop is reported only,
-    # because no bound holds at the reset caps
+    # A cycle from which the stimulus expects no drop is reported only
     with open(stim_path) as handle:
         for line in handle:
             match = re.search(r"check: output (\d+) recovered from cycle (\d+)", line)
@@ -373,8 +508,11 @@ def measure_recovery(model, results, stim_path):
                 cycle = int(match.group(2))
                 late = sum(1 for p in after_packets if p.header_cycle >= cycle)
                 results.measures[f"{name}, drops from cycle {cycle}"] = late
-    if bound is None:
-        results.measures[f"{name}, bound t_rec"] = terms
+    # The bound is the point of these tests, so a run outside its conditions fails
+    if bound is None or unmet:
+        results.measures[f"{name}, bound t_rec"] = f"not applicable ({terms})"
+        results.fail(f"recovery: the bound of the Interface Specification, section 7.4, "
+                     f"does not apply, condition " + "; ".join(unmet))
         return port
     results.measures[f"{name}, bound t_rec"] = f"{bound:.0f} cycles ({terms})"
     if results.check(load_end >= ready + bound,
@@ -500,6 +638,10 @@ COVER = {
     "corner_fill_then_packet": [("late packets after their fill", lambda m: counter(m, 4) >= 1)],
     "corner_duplicate_held": [("a duplicate and a late copy",
                                lambda m: counter(m, 5) >= 1 and counter(m, 4) >= 1)],
+    "corner_refused": [("two packets refused a slot", lambda m: counter(m, 3) >= 2),
+                       ("a duplicate of a refused position", lambda m: counter(m, 5) >= 1),
+                       ("a late copy after the fill", lambda m: counter(m, 4) >= 1),
+                       ("two fills", lambda m: counter(m, 7) >= 2)],
     "corner_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
     "review_r5_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
     "review_r5_stall_gaps": [("slots refused at the stalled output",
@@ -536,6 +678,21 @@ COVER = {
 }
 
 
+def measure_refused(model, results):
+    """Fills sent before the earliest timeout of their position, which only a
+    refused position allows in a run without overruns and flushes."""
+    early = []
+    for run, position, output, _, _ in model.fill_records:
+        timeout = model.expiry_window(model.period_at(output.first), run, position)[0]
+        if output.first < timeout:
+            early.append((output, timeout))
+    results.measures["fills sent before the earliest timeout of their position"] = \
+        ", ".join(f"{output.name()} ({timeout - output.first:.0f} cycles early)"
+                  for output, timeout in early) or "none"
+    results.check(len(early) >= 2, f"refused: {len(early)} fills sent before their timeout, "
+                  f"the two refused positions expected")
+
+
 def measure_load(model, results):
     """No drop and no fill under load."""
     results.check(not model.drops, lambda: f"load: {len(model.drops)} packets dropped")
@@ -545,6 +702,7 @@ def measure_load(model, results):
 RECOVERY_TESTS = ("corner_stall", "review_r5_stall", "review_r5_stall_gaps")
 
 TARGETS = {
+    "corner_refused": measure_refused,
     "load_256": measure_load,
     "load_512": measure_load,
     "load_256_full": measure_load,

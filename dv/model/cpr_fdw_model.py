@@ -2,6 +2,7 @@
 # cpr_fdw_model.py : weighting engine transaction-level reference model
 # =============================================================================
 
+import bisect
 import sys
 import zlib
 from collections import defaultdict
@@ -24,7 +25,7 @@ EPOCH_MASK = 0xFFFF
 
 # Slack of the timing windows, in cycles
 READ_SLACK = 2          # a change at edge x is surely seen by a read at x + 2
-EVENT_SLACK = 3         # counters and causes may register a few edges late
+EVENT_SLACK = 6         # counters and causes may register a few edges late
 CLEAR_SLACK = 16        # end of the table clear past 1,024 cycles
 DRAIN_LATENCY = 36      # header in to header out at an idle output, with margin
 IDLE_SLACK = 4
@@ -36,7 +37,7 @@ ID_VALUE = 0x46440100
 ADDR = {
     "ID": 0x000, "RUN": 0x004, "LAYOUT": 0x008, "SHIFT": 0x00C, "CHANNEL_STEP": 0x010,
     "LAG": 0x014, "JUMP": 0x018, "IDLE": 0x01C, "COMMIT_SEQ": 0x020, "COMMAND": 0x024,
-    "STATUS": 0x028, "HIGHEST": 0x02C, "BOUNDARY": 0x030, "IRQ_STATUS": 0x040,
+    "STATUS": 0x028, "HIGHEST": 0x02C, "BOUNDARY": 0x030, "INPUT_STOP": 0x034, "IRQ_STATUS": 0x040,
     "IRQ_ENABLE": 0x044, "TABLE_INDEX": 0x080, "TABLE_OP": 0x084,
 }
 TABLE_DATA = 0x090
@@ -51,17 +52,18 @@ for _index in range(10):
 
 RESET_VALUES = {"RUN": 0x0102, "LAYOUT": 0, "SHIFT": 0x11, "CHANNEL_STEP": 0, "LAG": 0x10,
                 "JUMP": 0x400, "IDLE": 0x10000, "COMMIT_SEQ": 0, "IRQ_ENABLE": 0,
-                "TABLE_INDEX": 0}
+                "TABLE_INDEX": 0, "INPUT_STOP": 0x100}
 WRITE_MASKS = {"RUN": 0xFF03, "LAYOUT": 0x0707, "SHIFT": 0x1F, "CHANNEL_STEP": MASK32,
                "LAG": 0xFFFF, "JUMP": 0xFFFFFF, "IDLE": 0xFFFFFF, "COMMIT_SEQ": MASK32,
-               "IRQ_ENABLE": 0x1FF, "TABLE_INDEX": 0x103FF}
+               "IRQ_ENABLE": 0x3FF, "TABLE_INDEX": 0x103FF, "INPUT_STOP": 0xFFFF}
 LOCKED = ("RUN", "LAYOUT", "SHIFT", "CHANNEL_STEP")
 LAG_MAX = 0x7FFF
 READ_ONLY = ("ID", "STATUS", "HIGHEST", "BOUNDARY")
 
 # Causes and counters
 CAUSE_DONE, CAUSE_REFUSED, CAUSE_LATE, CAUSE_MALFORMED, CAUSE_SEQUENCE, CAUSE_UNMAPPED, \
-    CAUSE_STALE, CAUSE_RANGE, CAUSE_SATURATION = range(9)
+    CAUSE_STALE, CAUSE_RANGE, CAUSE_SATURATION, CAUSE_STOP = range(10)
+CAUSES = 10
 C_IN, C_OUT, C_MALFORMED, C_SEQUENCE, C_UNMAPPED, C_STALE, C_RANGE, C_SATURATED, C_LATE, \
     C_REFUSED = range(10)
 
@@ -109,6 +111,7 @@ class EventCounter:
     def __init__(self, saturate=MASK32):
         self.events = []
         self.clears = [-INF]
+        self.bases = {}
         self.saturate = saturate
 
     def add(self, lo, hi, count=1):
@@ -118,13 +121,18 @@ class EventCounter:
     def clear(self, cycle):
         self.clears.append(cycle)
 
+    def deposit(self, cycle, value):
+        """A value set from the testbench after the edge of cycle."""
+        self.clears.append(cycle)
+        self.bases[cycle] = value
+
     def cut(self, start):
         # A reset loses every event not yet made
         self.events = [(lo, min(hi, start), count) for lo, hi, count in self.events if lo < start]
 
     def range_at(self, cycle):
         last = max(c for c in self.clears if c < cycle)
-        low = high = 0
+        low = high = self.bases.get(last, 0)
         for lo, hi, count in self.events:
             if lo > last and hi <= cycle - READ_SLACK:
                 low += count
@@ -242,6 +250,8 @@ class Expected:
     alternatives: tuple = ()
     saturated: int = 0
     range_error: bool = False
+    input_end: int = None     # tlast, or the cycle at which the input stop limit ended it
+    stop: tuple = None        # (cycle, beats taken) when the limit stopped it
 
 
 @dataclass
@@ -266,6 +276,7 @@ class Commit:
     swap: tuple = None
     done: tuple = None
     marks: list = field(default_factory=list)     # timeline entries made by the retirement
+    kept: tuple = None                            # R and the forgotten note before it
 
 
 class ModelError(Exception):
@@ -286,7 +297,8 @@ class Engine:
         self.problems = []
         self.opens = []
         self.counters = [EventCounter() for _ in range(10)]
-        self.causes = [EventCounter() for _ in range(9)]
+        self.causes = [EventCounter() for _ in range(CAUSES)]
+        self.stops = {}
         self.signals = {}
         self.commit_log = []
         self.cover = defaultdict(int)
@@ -310,6 +322,7 @@ class Engine:
         self.clear_done = (cycle + CLEAR_CYCLES, cycle + CLEAR_CYCLES + CLEAR_SLACK)
         self.highest = None
         self.retired = None
+        self.forgotten = None
         self.epoch = 0
         self.boundary = 0
         self.commit = None
@@ -393,7 +406,9 @@ class Engine:
     def retire(self, lo, hi):
         commit = self.commit
         commit.retire = (lo, hi)
+        commit.kept = (self.retired, self.forgotten)
         self.retired = commit.boundary
+        self.forgotten = None
         swap_hi = max(hi, self.inflight.get(self.epoch, -INF))
         commit.swap = (lo, swap_hi)
         copy = 16 + 2 * commit.changed_map + (commit.beats + 1) * commit.changed_model
@@ -416,6 +431,7 @@ class Engine:
             entries.remove(entry)
         commit.marks = []
         commit.retire = commit.swap = commit.done = None
+        self.retired, self.forgotten = commit.kept
 
     def extend_copy(self, cycles):
         """A dropped header-only packet takes the map from the copy-back."""
@@ -463,6 +479,8 @@ class Engine:
             if busy_until < INF:
                 hi = max(busy_until + idle, commit.arm, self.idle_written) + IDLE_SLACK
             if hi < cycle:
+                if lo == commit.arm + 1:
+                    self.cover["idle count at IDLE before the arm"] += 1
                 self.retire(lo, hi)
                 if self.errors_since_restart:
                     self.cover["idle retirement behind sequence errors"] += 1
@@ -492,6 +510,16 @@ class Engine:
         expected.step = signed(self.registers["CHANNEL_STEP"], 32)
         view = engine_view(expected.packet, run)
         expected.view = view
+        stop = self.stops.get(expected.packet.index)
+        if stop is not None:
+            # Payload beats from the one that did not come are zero
+            stop_cycle, beats = stop
+            payload = beats - 1
+            if payload < view.words.shape[0]:
+                view.words[payload:] = 0
+                view.faulty = True
+                view.beats_sent = min(view.beats_sent, payload)
+            self.causes[CAUSE_STOP].add(stop_cycle, stop_cycle + 2)
         self.counters[C_IN].add(cycle, cycle)
         if not view.header_ok:
             expected.fate = "malformed"
@@ -551,6 +579,8 @@ class Engine:
         self.signal("h_valid", cycle, cycle, 1)
         if self.retired is not None and serial(self.highest, self.retired) > BACK_LIMIT:
             self.retired = None
+        if self.forgotten is not None and serial(self.highest, self.forgotten[0]) > BACK_LIMIT:
+            self.forgotten = None
         if expected.fate == "stale":
             self.counters[C_STALE].add(cycle, cycle)
             self.causes[CAUSE_STALE].add(cycle, cycle)
@@ -562,6 +592,9 @@ class Engine:
         else:
             self.weigh(expected, seq, epoch, a0, f0, models)
             self.inflight[epoch] = max(self.inflight.get(epoch, -INF), expected.finish)
+            if (self.forgotten is not None and epoch == self.forgotten[1]
+                    and serial(seq, self.forgotten[0]) < 0):
+                self.cover["header before a boundary forgotten by a re-base"] += 1
         commit = self.commit
         if (commit is not None and commit.retire is None
                 and serial(seq, commit.boundary) >= self.registers["LAG"]):
@@ -616,7 +649,7 @@ class Engine:
         expected.saturated = saturated
         expected.range_error = range_error
         finish = expected.finish
-        self.counters[C_OUT].add(expected.last_cycle + 1, finish)
+        self.counters[C_OUT].add(expected.input_end + 1, finish)
         if view.faulty:
             self.counters[C_MALFORMED].add(cycle - 2, finish)
             self.causes[CAUSE_MALFORMED].add(cycle - 2, finish)
@@ -648,6 +681,9 @@ class Engine:
                             self.ready.earliest_high(expected.header_cycle + 1, beats))
             else:
                 leave = expected.last_cycle
+            # A stopped packet stays held until the tlast of its tail
+            leave = max(leave, expected.last_cycle)
+            end = max(end, expected.last_cycle) if expected.last_cycle >= 0 else end
             if leave >= cycle and expected.last_cycle >= 0:
                 sure = True
             if end >= cycle:
@@ -664,6 +700,12 @@ class Engine:
             self.apb_write(expect, cycle, name, command.data, command.strobe)
         else:
             self.apb_read(expect, cycle, name)
+            # busy read clear ends a commit whose end the windows leave
+            # open, so a later active read must see the new copy (section 9.3)
+            if (name == "STATUS" and not record.error and not record.data & 1
+                    and self.commit is not None and self.in_progress(cycle) is None):
+                self.close_commit(cycle)
+                self.cover["busy seen clear inside the commit window"] += 1
         if uncertain and name == "STATUS":
             expect.open_reason = expect.open_reason or uncertain
 
@@ -724,8 +766,8 @@ class Engine:
                 self.counters[int(name[7:])].clear(cycle)
             return
         if name == "IRQ_STATUS":
-            bits = data & strobe_mask(strobe) & 0x1FF
-            for bit in range(9):
+            bits = data & strobe_mask(strobe) & ((1 << CAUSES) - 1)
+            for bit in range(CAUSES):
                 if bits >> bit & 1:
                     self.causes[bit].clear(cycle)
             return
@@ -813,7 +855,7 @@ class Engine:
             self.signal("HIGHEST", cycle, cycle, self.highest)
             self.signal("h_valid", cycle, cycle, 1)
             if rebase:
-                self.retired = None
+                self.forget_boundary()
         elif serial(target, self.highest) > 0:
             boundary = target
         else:
@@ -835,6 +877,13 @@ class Engine:
         self.commit = commit
         self.commit_log.append(commit)
 
+    def forget_boundary(self):
+        """A re-base forgets R. The boundary and the epoch of its commit are
+        kept to note the packets before it that this lets through."""
+        if self.retired is not None:
+            self.forgotten = (self.retired, self.epoch)
+        self.retired = None
+
     def refused_command(self, cycle):
         self.counters[C_REFUSED].add(cycle, cycle)
         self.causes[CAUSE_REFUSED].add(cycle, cycle)
@@ -850,7 +899,7 @@ class Engine:
         commit.boundary = target
         commit.arm = cycle
         self.highest = (target - 1) & MASK32
-        self.retired = None
+        self.forget_boundary()
         self.signal("HIGHEST", cycle, cycle, self.highest)
         self.signal("h_valid", cycle, cycle, 1)
         self.signal("late", cycle, cycle, 0)
@@ -895,6 +944,7 @@ class Engine:
                 epochs = {commit.epoch}
             else:
                 epochs.add(commit.epoch)
+                self.cover["active read across a swap"] += 1
         staging = set()
         for epoch in epochs:
             maps, models = self.images[epoch]
@@ -924,7 +974,7 @@ class Engine:
             fields = [(name, 0, 32, self.signals[name].allowed(cycle))]
         elif name == "IRQ_STATUS":
             fields = []
-            for bit in range(9):
+            for bit in range(CAUSES):
                 sure, maybe = self.causes[bit].set_at(cycle)
                 fields.append((f"cause {bit}", bit, 1, {1} if sure else ({0, 1} if maybe else {0})))
             fields.append(("unlisted bits", 0, 32, {0}))
@@ -972,26 +1022,90 @@ class Engine:
                                      "completed")
         return pairs
 
+    # -------------------------------------------------------------------------
+    # Input stop limit
+    # -------------------------------------------------------------------------
+    def stop_limits(self, pairs):
+        """Edges at which INPUT_STOP changes: a write applies from the edge
+        after it completes, and a reset restores the reset value."""
+        changes = [(-INF, RESET_VALUES["INPUT_STOP"])]
+        value = RESET_VALUES["INPUT_STOP"]
+        events = [(start, 0, None) for start, _ in self.log.resets]
+        for record, command in pairs:
+            if record.write and not record.error and record.address & 0xFFC == ADDR["INPUT_STOP"]:
+                events.append((record.cycle, 1, command))
+        for cycle, _, command in sorted(events, key=lambda item: (item[0], item[1])):
+            if command is None:
+                value = RESET_VALUES["INPUT_STOP"]
+            else:
+                mask = strobe_mask(command.strobe)
+                value = ((value & ~mask) | (command.data & mask)) & WRITE_MASKS["INPUT_STOP"]
+            changes.append((cycle + 1, value))
+        return changes
+
+    def find_stops(self, takes, changes):
+        """Stop cycle and beats taken for every packet that the limit stops.
+        The wait count restarts at every beat taken, counts cycles with
+        tvalid low and tready high, and holds in cycles with tready low."""
+        starts = [edge for edge, _ in changes]
+        for index, header, last in takes:
+            runs = self.log.waits.get(index)
+            if not runs:
+                continue
+            payload = PAYLOAD_BEATS.get(self.packets[index].size_code, 32)
+            count, counted_beats, first_limit = 0, None, None
+            for beats, first, final, kind in runs:
+                if beats > payload or index in self.stops:
+                    break
+                if beats != counted_beats:
+                    count, counted_beats = 0, beats
+                if kind != "w":
+                    continue
+                for cycle in range(first, final + 1):
+                    count += 1
+                    limit = changes[bisect.bisect_right(starts, cycle) - 1][1]
+                    if count == 1:
+                        first_limit = limit
+                    if limit and count == limit - 1:
+                        self.cover["wait one cycle short of the input stop limit"] += 1
+                    if limit != first_limit:
+                        self.cover["input stop limit changed while a packet waits"] += 1
+                        first_limit = limit
+                    if limit and count >= limit:
+                        self.stops[index] = (cycle, beats)
+                        self.cover["packet stopped by the input stop limit"] += 1
+                        if last > cycle + 1:
+                            self.cover["tail of a stopped packet after the stop"] += 1
+                        break
+
     def run(self):
         takes = sorted((header, index, last) for index, (header, last) in self.log.inputs.items())
         for index in self.log.inputs:
             if index >= len(self.packets):
                 self.problems.append(f"input log names packet {index}, beyond the stimulus")
         takes = [(index, header, last) for header, index, last in takes if index < len(self.packets)]
-        finish = self.drain_bounds(takes)
+        pairs = self.match_apb()
+        self.find_stops(takes, self.stop_limits(pairs))
+        ends = {index: self.stops[index][0] if index in self.stops else last
+                for index, _, last in takes}
+        finish = self.drain_bounds([(index, header, ends[index]) for index, header, _ in takes])
         self.taken = []
         events = []
         for index, header, last in takes:
             expected = Expected(self.packets[index], header, last, finish=finish[index])
+            expected.input_end = ends[index]
+            expected.stop = self.stops.get(index)
             self.taken.append(expected)
             # A locked write on the edge of a header applies to it, a LAG,
             # JUMP or IDLE write or a command on the edge of a lookup does not
             events.append((header, 3, "header", expected))
             events.append((header + 2, 1, "lookup", expected))
-        for record, command in self.match_apb():
+        for record, command in pairs:
             expect = ApbExpect(record, command, {0})
             self.apb.append(expect)
             events.append((record.cycle, 2, "apb", expect))
+        for cycle, counter, value in self.log.deposits:
+            events.append((cycle, 4, "deposit", (counter, value)))
         for start, end in self.log.resets:
             events.append((start, -2, "reset_start", (start, end)))
             events.append((end, -1, "reset_end", (start, end)))
@@ -1010,6 +1124,9 @@ class Engine:
             if resetting is not None:
                 if kind == "apb":
                     self.problems.append(f"{record_text(item.record)}: completed during reset")
+                continue
+            if kind == "deposit":
+                self.counters[item[0]].deposit(cycle, item[1])
                 continue
             if kind == "header":
                 if item.header_cycle < self.reset_cycle:

@@ -26,6 +26,7 @@ COMMAND      = 0x024
 STATUS       = 0x028
 HIGHEST      = 0x02C
 BOUNDARY     = 0x030
+INPUT_STOP   = 0x034
 IRQ_STATUS   = 0x040
 IRQ_ENABLE   = 0x044
 TABLE_INDEX  = 0x080
@@ -42,6 +43,10 @@ TABLE_OP_CYCLES = 24
 CLEAR_END = 1100
 # Copy-back and drain margins of the commit plan
 DONE_MARGIN = 400
+
+# Short forms of the load and commit runs
+LOAD_SHORT_PACKETS = 2000
+COMMITS_SHORT = 100
 
 
 def map_index(source, group):
@@ -148,6 +153,9 @@ class Stimulus:
 
     def ready(self, time, mode):
         self.add(time, f"ready {mode}")
+
+    def deposit(self, time, counter, value):
+        self.add(time, f"deposit {counter} 0x{value & MASK32:08x}")
 
     def reset(self, time, cycles):
         self.add(time, f"reset {cycles}")
@@ -765,6 +773,46 @@ def rebase_while_armed(stim, time):
     return time + copy + DONE_MARGIN
 
 
+def test_rebase_forget(stim):
+    """A re-base forgets R, so a header before the boundary of the last
+    retired commit is weighted by that commit's epoch (section 7.3)."""
+    rng = stim.rng
+    seq = 0x5000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(2, 7)], seq=seq, idle=64,
+                          lag=2)
+    stim.pace(0, "full")
+    for k in range(6):
+        stim.packet(time, 2, 7, seq + k, amp=12)
+        time += 40
+    highest = seq + 5
+    boundary = highest + 1
+
+    # Late commit at N = H, retired by the idle rule
+    for antenna in range(2):
+        stim.write_model(antenna, *random_model(rng, seq, 1 << 8), time=time + 100)
+    copy = stim.commit(highest)
+    stim.read(STATUS, stim.apb_time + 64 + copy + DONE_MARGIN)
+    stim.read(BOUNDARY)
+
+    # The idle count already stands at IDLE, so it is turned off first to keep
+    # the re-base armed until a header retires it by LAG
+    stim.write(IDLE, 0)
+    for antenna in range(2):
+        stim.write_model(antenna, *random_model(rng, seq, 1 << 8))
+    copy = stim.commit(boundary, rebase=True)
+    stim.read(STATUS)
+    stim.read(HIGHEST)
+    stim.read(BOUNDARY)
+
+    # Before B with R forgotten, then the new epoch from B, then stale once
+    # the re-base has retired and R = B again
+    time = stim.apb_time + 20
+    for offset in (-1, -3, -1, 0, 1, 2, -1, 3):
+        stim.packet(time, 2, 7, boundary + offset, amp=12)
+        time += 40
+    stim.final_reads(time + copy + DONE_MARGIN)
+
+
 def test_corrupt_seq(stim):
     rng = stim.rng
     time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(6, 1), (6, 2)], seq=0x2000,
@@ -1176,6 +1224,251 @@ def test_commits(stim, commits=1000):
     stim.final_reads(time + duration + 3000)
 
 
+def test_input_stop(stim):
+    """Pauses before a payload beat against the input stop limit: short of
+    it, past it with a late tail, and with the limit changed or turned off
+    while the packet is open."""
+    sources = [(2, 7), (5, 1)]
+    seq = 0x3000
+    time = standard_setup(stim, run=0x0102, layout=0x0102, sources=sources[:1], seq=seq, idle=0)
+    stim.write(IRQ_ENABLE, 0x3FF, time)
+    stim.read(INPUT_STOP)
+    stim.pace(time, "full")
+    spacing = 3000
+    time = stim.apb_time + 50
+    plan = [
+        ("reset value, no pause", None, None),
+        ("one cycle short of the limit", "10:255", None),
+        ("exactly the limit", "10:256", None),
+        ("tail long after the limit", "10:900", None),
+        ("stop right after the header", "0:700", None),
+        ("limit lowered below the count", "5:400", (150, 100)),
+        ("limit raised while open", "20:500", (100, 1000)),
+        ("limit off", "3:1500", (None, 0)),
+        ("limit back to its reset value", None, (None, 0x100)),
+        ("limit of one cycle", "30:2", (None, 1)),
+        ("dropped while stopped", "12:600", (None, 0x100)),
+        ("dropped by its header check while stopped", "7:600", None),
+        ("limit written with the low strobe only", "9:280", (None, (0xAB05, 0x1))),
+    ]
+    for number, (label, pause, write) in enumerate(plan):
+        stim.comment(label)
+        if write is not None:
+            offset, value = write
+            moment = time + offset if offset is not None else time - 200
+            data, strobe = value if isinstance(value, tuple) else (value, None)
+            stim.write(INPUT_STOP, data, moment, strobe=strobe)
+            stim.read(INPUT_STOP)
+        source, group = sources[1] if label == "dropped while stopped" else sources[0]
+        err = "checksum" if "header check" in label else None
+        stim.packet(time, source, group, seq + number, amp=14, pause=pause, err=err)
+        stim.packet(time + 5, sources[0][0], sources[0][1], seq + number, amp=14)
+        time += spacing
+        stim.read(COUNTER + 4 * 2, time - 100)
+        stim.read(IRQ_STATUS)
+        stim.write(IRQ_STATUS, 0x3FF)
+    stim.final_reads(time + 500)
+
+
+def test_stop_commit(stim):
+    """A packet stopped in mid-payload across an armed commit: the swap waits
+    for the stop, the idle rule then retires the commit, and the tail comes
+    after the copy-back. busy is polled and each poll is followed by a read
+    of the commit done cause."""
+    rng = stim.rng
+    seq = 0x5000
+    time = standard_setup(stim, run=0x0101, layout=0x0101, sources=[(1, 1)], seq=seq, idle=48,
+                          lag=4)
+    stim.write(IRQ_ENABLE, 0x3FF, time)
+    stim.read(STATUS)
+    stim.write(IRQ_STATUS, 0x3FF)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    for round_index, (limit, pause) in enumerate(((0x100, 1600), (400, 2500), (60, 900))):
+        stim.write(INPUT_STOP, limit, time)
+        for antenna in range(2):
+            stim.write_model(antenna, *random_model(rng, seq, 1 << 8))
+        time = stim.apb_time + 20
+        stim.packet(time, 1, 1, seq, amp=13)
+        stim.packet(time + 30, 1, 1, seq + 1, amp=13, pause=f"{4 + round_index}:{pause}")
+        # Armed while the packet of the old epoch waits for its next beat
+        stim.commit(seq + 2, time + 80)
+        poll = time + 100
+        while poll < time + 60 + pause + 400:
+            stim.read(STATUS, poll)
+            stim.read(IRQ_STATUS)
+            poll += 37
+        stim.read_entry(1, model=True, active=True)
+        time += pause + 600
+        stim.packet(time, 1, 1, seq + 2, amp=13)
+        stim.packet(time + 20, 1, 1, seq + 3, amp=13)
+        stim.read(STATUS, time + 200)
+        stim.write(IRQ_STATUS, 0x3FF)
+        time += 400
+        seq += 4
+    stim.final_reads(time + 200)
+
+
+def test_idle_arm(stim):
+    """Commits armed after the idle count has reached IDLE retire at the
+    first edge after the arm, and busy is polled around the swap."""
+    rng = stim.rng
+    seq = 0x7100
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(0, 9)], seq=seq, idle=30,
+                          lag=8)
+    stim.read(STATUS, time)
+    stim.write(IRQ_STATUS, 0x1)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    for round_index in range(6):
+        stim.packet(time, 0, 9, seq, amp=12)
+        stim.packet(time + 12, 0, 9, seq + 1, amp=12)
+        for antenna in range(2):
+            stim.write_model(antenna, *random_model(rng, seq, 1 << 8), time=time + 10)
+        # Quiet for far longer than IDLE, then arm at H + 1
+        arm = time + 200 + 7 * round_index
+        stim.commit(seq + 2, arm)
+        poll = stim.apb_time
+        for _ in range(12):
+            stim.read(STATUS, poll)
+            stim.read(IRQ_STATUS)
+            poll = 0
+        stim.write(IRQ_STATUS, 0x1)
+        time = stim.apb_time + 100
+        stim.packet(time, 0, 9, seq + 2, amp=12)
+        time += 150
+        seq += 3
+    stim.final_reads(time + 200)
+
+
+def test_read_swap(stim):
+    """Table reads of the active copy issued while a commit swaps, from just
+    before the swap until after the commit is done."""
+    rng = stim.rng
+    seq = 0x9000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(4, 4)], seq=seq, idle=0,
+                          lag=0)
+    stim.read(STATUS, time)
+    stim.write(IRQ_STATUS, 0x1)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    for round_index in range(12):
+        for antenna in range(2):
+            stim.write_model(antenna, *random_model(rng, seq, 1 << 8), time=time)
+        stim.write_map(map_index(4, 4), 1, 0, random_frequency(rng))
+        stim.commit(seq + 1)
+        time = stim.apb_time + 20
+        stim.packet(time, 4, 4, seq, amp=12)
+        # The lookup of this header retires the commit at LAG 0
+        stim.packet(time + 10, 4, 4, seq + 1, amp=12)
+        stim.read_entry(round_index % 2, model=True, active=True, time=time + 4 + round_index)
+        stim.read_entry(map_index(4, 4), active=True)
+        stim.read(STATUS, stim.apb_time + 150)
+        stim.read(IRQ_STATUS)
+        stim.write(IRQ_STATUS, 0x1)
+        time = stim.apb_time + 200
+        seq += 2
+    stim.final_reads(time + 200)
+
+
+def test_gap_free(stim):
+    """Back-to-back bursts of every size and legal layout with the output
+    ready and no input gaps."""
+    rng = stim.rng
+    time = configure(stim, layout=0, idle=64)
+    maps = {map_index(6, 2): (1, 0, random_frequency(rng))}
+    models = {a: random_model(rng, 0x6000, 1 << 10) for a in range(32)}
+    program(stim, maps, models)
+    time = first_commit(stim, 0x6000)
+    seq = 0x6000
+    stim.pace(time, "full")
+    for size in (0, 1, 2):
+        for log_antennas in range(0, size + 4):
+            for log_channels in range(0, size + 4 - log_antennas):
+                if log_antennas > 5:
+                    continue
+                stim.write(RUN, 0x0100 | size, time)
+                stim.write(LAYOUT, (log_channels << 8) | log_antennas)
+                time = stim.apb_time + 10
+                for k in range(4):
+                    stim.packet(time, 6, 2, seq, amp=rng.choice((12, 16)),
+                                flags=rng.getrandbits(8))
+                    seq += 1
+                time += 4 * (BEATS[size] + 1) + 120
+    stim.final_reads(time + 200)
+
+
+def test_clear_race(stim):
+    """A sequence error against a W1C of its cause, and against a clear of
+    its counter, swept over the cycles around the lookup."""
+    seq = 0xA000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(7, 7)], seq=seq, idle=0)
+    stim.pace(time, "full")
+    stim.packet(time, 7, 7, seq, amp=12)
+    time += 100
+    for target in ("cause", "counter"):
+        for offset in range(-4, 9):
+            stim.write(IRQ_STATUS, 0x3FF, time - 40)
+            stim.write(COUNTER + 4 * 3, 0)
+            stim.packet(time, 7, 7, seq + 0x100000, amp=12)
+            if target == "cause":
+                stim.write(IRQ_STATUS, 1 << 4, time + offset)
+                stim.read(IRQ_STATUS, time + 30)
+            else:
+                stim.write(COUNTER + 4 * 3, 0, time + offset)
+                stim.read(COUNTER + 4 * 3, time + 30)
+            time += 100
+    stim.final_reads(time + 100)
+
+
+def test_count_limit(stim):
+    """Every counter deposited just below 2^32 from the testbench, then
+    driven past it by real events and read over APB."""
+    rng = stim.rng
+    seq = 0xB000
+    time = standard_setup(stim, run=0x0100, layout=0x0001, sources=[(8, 8)], seq=seq, idle=0,
+                          lag=0, shift=0, gain=0xFFFF)
+    stim.pace(time, "full")
+    time = stim.apb_time + 50
+    below = {0: 3, 1: 3, 2: 2, 3: 2, 4: 2, 5: 2, 6: 2, 7: 40, 8: 2, 9: 2}
+    for counter, distance in below.items():
+        stim.deposit(time, counter, (1 << 32) - distance)
+    stim.read(COUNTER, time + 10)
+    time += 60
+    # In and out, saturated samples at SHIFT 0 with full-scale input
+    for k in range(5):
+        stim.packet(time + 20 * k, 8, 8, seq + k, amp=16)
+    time += 400
+    # Malformed, sequence error and unmapped, twice each past the top
+    for k in range(3):
+        stim.packet(time, 8, 8, seq + 5, err="checksum")
+        stim.packet(time + 20, 8, 8, seq + 0x100000)
+        stim.packet(time + 40, 9, 9, seq + 5)
+        time += 100
+    # Stale and range errors after a commit with a far delay
+    stim.write_model(0, 0xFFFF, 0, seq, 0x7FFFFFFF, (1 << 43) - 1, time=time)
+    stim.commit(seq + 10)
+    time = stim.apb_time + 50
+    for k in range(4):
+        stim.packet(time + 20 * k, 8, 8, seq + 10 + k)
+    time += 200
+    for k in range(3):
+        stim.packet(time + 20 * k, 8, 8, seq + 6)
+    time += 200
+    # Late commits, each followed by a refused one while it is armed
+    for k in range(3):
+        stim.commit(seq + 10, time)
+        stim.commit(seq + 20)
+        stim.packet(stim.apb_time + 20, 8, 8, seq + 20 + 2 * k)
+        stim.packet(stim.apb_time + 40, 8, 8, seq + 21 + 2 * k)
+        time = stim.apb_time + 300
+        seq += 2
+    for counter in range(10):
+        stim.read(COUNTER + 4 * counter, time)
+        time = 0
+    stim.final_reads(stim.apb_time + 100)
+
+
 def legal_layout(rng, size):
     p = size + 3
     log_antennas = rng.randrange(0, min(p, 5) + 1)
@@ -1266,6 +1559,16 @@ TESTS = {
     "fdw_reset_traffic": (test_reset_traffic, 119),
     "fdw_apb_rules": (test_apb_rules, 120),
     "fdw_commits": (test_commits, 121),
+    "fdw_input_stop": (test_input_stop, 124),
+    "fdw_stop_commit": (test_stop_commit, 125),
+    "fdw_idle_arm": (test_idle_arm, 126),
+    "fdw_read_swap": (test_read_swap, 127),
+    "fdw_gap_free": (test_gap_free, 128),
+    "fdw_clear_race": (test_clear_race, 129),
+    "fdw_count_limit": (test_count_limit, 130),
+    "fdw_rebase_forget": (test_rebase_forget, 131),
+    "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
+    "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }
 for _number in (1, 2, 3):
     TESTS[f"fdw_random_{_number}"] = (lambda stim, n=_number: test_random(stim, n), 200 + _number)

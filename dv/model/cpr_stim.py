@@ -49,6 +49,11 @@ DIRECTED_GAPS = (10, 20, 30, 40)
 # Reserved bits of header bytes 1 to 3, byte 1 in bits 23:16
 RESERVED_MASK = 0xF0C0FC
 
+# Admission bound of the stall tests, the least that the recovery bound
+# allows. At the reset bound no packet of the stalled output is refused a slot
+# once it is ready again, so refused positions would not meet the recovery.
+STALL_ADMIT = 64
+
 # Cycles reserved after reset for the table clear, the table writes and the
 # first commit. Traffic starts after it.
 SETUP_CYCLES = 3000
@@ -538,11 +543,37 @@ def scenario_corner_duplicate_held(seed=44):
     return stim
 
 
+def scenario_corner_refused(seed=75):
+    stim = Stimulus("corner_refused", seed, "Positions refused a slot at a stream cap of one: "
+                    "a refused head leaves as a fill long before its timeout, and the same "
+                    "sequence offered again is a duplicate, then late.")
+    boundary = 0x900
+    start = start_run(stim, [(0, 0, 0, 0, 0x4400), (1, 0, 1, 1, 0x4401)], boundary,
+                      lag=4, jump=4, timeout=100, admit=200, stream_cap=1)
+    full_pace(stim, start - 20, gaps=(0, 0, 0, 0))
+    gap = 300
+    # The driver stream moves G, so the hole at the boundary is due after
+    # four slices and expires 6,400 cycles later, after the end of the log
+    for index in range(16):
+        stim.packet(start + index * gap, 1, 1, 0, boundary + index)
+
+    # boundary + 1 takes the one slot of stream 0 behind the hole
+    stim.packet(start, 0, 0, 0, boundary + 1)
+    stim.packet(start + gap, 0, 0, 0, boundary + 2)
+    stim.packet(start + 3 * gap, 2, 0, 0, boundary + 2)
+    stim.packet(start + 4 * gap, 0, 0, 0, boundary)
+    for index in range(3, 10):
+        stim.packet(start + (4 + index) * gap, 0, 0, 0, boundary + index)
+    stim.packet(start + 14 * gap, 3, 0, 0, boundary + 2)
+    finish(stim, start + 17 * gap)
+    return stim
+
+
 def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
     stim = Stimulus("corner_stall", seed, f"Output 3 not ready for {stall} cycles while the "
                     "other three carry the load of target 1.")
     boundary = 0x30000
-    start = start_run(stim, load_routes(), boundary, lag=8, jump=8, admit=64, output_cap=64)
+    start = start_run(stim, load_routes(), boundary, admit=STALL_ADMIT)
     plan = plan_load(stim, start, per_input // 16, boundary)
     end = emit(stim, plan)
     stim.ready(start + 20000, 3, "off")
@@ -566,8 +597,9 @@ def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
         return int(time)
 
     probe = in_order(tail, after, 9) + 25000
+    stim.comment(f"check: output 3 load ends at cycle {tail}", 0)
     # Probe: 8 streams of output 3 hold 7 packets each behind a hole, 56 of
-    # the output cap of 64, while the other streams run in order
+    # the output cap of 96, while the other streams run in order
     skip = {(s, g, after + 9) for s, g in probe_streams}
     end = in_order(probe, after + 9, 8, skip)
     end = in_order(end + 3000, after + 17, 9)
@@ -576,13 +608,15 @@ def scenario_corner_stall(seed=45, per_input=3200, stall=50000):
 
 
 def scenario_review_r5_stall(seed=69, per_input=4800, stall=50000, gaps=0,
-                             name="review_r5_stall"):
+                             name="review_r5_stall", **config):
     """The stalled output of corner_stall must recover to no drops once it
-    has caught up, with the caps at their reset values."""
+    has caught up. LAG, TIMEOUT and the caps keep their reset values unless
+    config names them (lag, jump, timeout, stream_cap, output_cap)."""
     stim = Stimulus(name, seed, f"Output 3 not ready for {stall} cycles under "
                     "load; its streams must recover to no drops.")
     boundary = 0x38000
-    start = start_run(stim, load_routes(), boundary, lag=8, jump=8, admit=64)
+    config.setdefault("admit", STALL_ADMIT)
+    start = start_run(stim, load_routes(), boundary, **config)
     plan = plan_load(stim, start, per_input // 16, boundary)
     end = emit(stim, plan, gaps=gaps)
     stim.ready(start + 20000, 3, "off")
@@ -1326,6 +1360,7 @@ SCENARIOS = {
     "corner_late_commit": scenario_corner_late_commit,
     "corner_fill_then_packet": scenario_corner_fill_then_packet,
     "corner_duplicate_held": scenario_corner_duplicate_held,
+    "corner_refused": scenario_corner_refused,
     "corner_stall": scenario_corner_stall,
     "review_r5_stall": scenario_review_r5_stall,
     "review_r5_stall_gaps": scenario_review_r5_stall_gaps,

@@ -4,12 +4,8 @@
 
 module tb_fdw_top;
 
-  import cpr_tb_pkg::beat_t;
-  import cpr_tb_pkg::ready_mode_e;
-  import cpr_tb_pkg::READY_ON;
-  import cpr_tb_pkg::log_line;
-  import cpr_tb_pkg::violation;
-  import cpr_fdw_tb_pkg::*;
+  import cpr_tb_pkg::*;
+  import cpr_fdw_tb_pkg::read_stimulus;
 
   localparam int RESET_CYCLES = 32;
   localparam int DRAIN_DEFAULT = 2_000;
@@ -53,46 +49,46 @@ module tb_fdw_top;
   // ---------------------------------------------------------------------------
   // Bus signals
   // ---------------------------------------------------------------------------
-  logic                          s_tvalid;
-  logic                          s_tready;
-  beat_t                         s_tdata;
-  logic        [           31:0] s_tkeep;
-  logic                          s_tlast;
-  logic                          m_tvalid;
-  logic                          m_tready;
-  beat_t                         m_tdata;
-  logic        [           31:0] m_tkeep;
-  logic                          m_tlast;
+  logic                           s_tvalid;
+  logic                           s_tready;
+  beat_t                          s_tdata;
+  logic        [            31:0] s_tkeep;
+  logic                           s_tlast;
+  logic                           m_tvalid;
+  logic                           m_tready;
+  beat_t                          m_tdata;
+  logic        [            31:0] m_tkeep;
+  logic                           m_tlast;
 
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic        [           13:0] paddr;
-  logic        [           31:0] pwdata;
-  logic        [            3:0] pstrb;
-  logic        [            2:0] pprot;
-  logic                          pready;
-  logic        [           31:0] prdata;
-  logic                          pslverr;
-  logic                          irq;
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic        [            13:0] paddr;
+  logic        [            31:0] pwdata;
+  logic        [             3:0] pstrb;
+  logic        [             2:0] pprot;
+  logic                           pready;
+  logic        [            31:0] prdata;
+  logic                           pslverr;
+  logic                           irq;
 
   // ---------------------------------------------------------------------------
   // Scheduler: controls and reset change at the falling edge
   // ---------------------------------------------------------------------------
-  logic                          reset_next;
-  logic                          reset_begin_next;
-  int                            reset_until;
-  int                            next_ctrl;
-  int                            pace_rate;
-  int                            gap_percent;
-  logic        [           31:0] gap_seed;
-  logic                          gap_load;
-  ready_mode_e                   ready_mode;
-  int                            ready_percent;
-  logic        [           31:0] ready_seed;
-  logic        [PATTERN_MAX-1:0] ready_pattern;
-  int                            ready_length;
-  logic                          ready_load;
+  logic                           reset_next;
+  logic                           reset_begin_next;
+  int                             reset_until;
+  int                             next_ctrl;
+  int                             pace_rate;
+  int                             gap_percent;
+  logic        [            31:0] gap_seed;
+  logic                           gap_load;
+  ready_mode_e                    ready_mode;
+  int                             ready_percent;
+  logic        [            31:0] ready_seed;
+  logic        [PATTERN_BITS-1:0] ready_pattern;
+  int                             ready_length;
+  logic                           ready_load;
 
   initial begin
     reset_next       = 1'b1;
@@ -168,7 +164,10 @@ module tb_fdw_top;
   logic apb_completed;
   logic apb_pending;
 
-  cpr_fdw_axis_source u_source (
+  cpr_axis_source #(
+      .PORT       (0),
+      .SINGLE_PORT(1)
+  ) u_source (
       .clk             (clk),
       .cycle           (cycle),
       .reset_begin_next(reset_begin_next),
@@ -186,7 +185,10 @@ module tb_fdw_top;
       .packets_sent    (source_packets)
   );
 
-  cpr_fdw_axis_sink u_sink (
+  cpr_axis_sink #(
+      .PORT       (0),
+      .SINGLE_PORT(1)
+  ) u_sink (
       .clk             (clk),
       .rst_n           (rst_n),
       .cycle           (cycle),
@@ -271,6 +273,43 @@ module tb_fdw_top;
   );
 
   // ---------------------------------------------------------------------------
+  // Counter deposits, at the falling edge of their cycle
+  // ---------------------------------------------------------------------------
+  // The counter registers load only with an event or a clear, so a value
+  // written here stays until the next one. The paths are those of the
+  // Weighting Engine Microarchitecture.
+  int deposit_next;
+
+  initial deposit_next = 0;
+
+  always @(negedge clk) begin
+    while (deposit_next < ctrl_cmds.size() && ctrl_cmds[deposit_next].start <= cycle) begin
+      if (ctrl_cmds[deposit_next].kind == CTRL_DEPOSIT && ctrl_cmds[deposit_next].start == cycle
+          && rst_n === 1'b1) begin
+        deposit(ctrl_cmds[deposit_next].port, ctrl_cmds[deposit_next].seed);
+      end
+      deposit_next++;
+    end
+  end
+
+  task automatic deposit(int index, logic [31:0] value);
+    case (index)
+      0: u_dut.u_ctrl.u_counters.g_counter[0].value_q = value;
+      1: u_dut.u_ctrl.u_counters.g_counter[1].value_q = value;
+      2: u_dut.u_ctrl.u_counters.g_counter[2].value_q = value;
+      3: u_dut.u_ctrl.u_counters.g_counter[3].value_q = value;
+      4: u_dut.u_ctrl.u_counters.g_counter[4].value_q = value;
+      5: u_dut.u_ctrl.u_counters.g_counter[5].value_q = value;
+      6: u_dut.u_ctrl.u_counters.g_counter[6].value_q = value;
+      7: u_dut.u_ctrl.u_counters.g_counter[7].value_q = value;
+      8: u_dut.u_ctrl.u_counters.g_counter[8].value_q = value;
+      9: u_dut.u_ctrl.u_counters.g_counter[9].value_q = value;
+      default: ;
+    endcase
+    log_line($sformatf("deposit %0d %0d %08h", cycle, index, value));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Interrupt log
   // ---------------------------------------------------------------------------
   logic irq_logged;
@@ -281,6 +320,22 @@ module tb_fdw_top;
     if ((irq === 1'b1) != irq_logged) begin
       log_line($sformatf("irq %0d %0d", cycle, (irq === 1'b1) ? 1 : 0));
       irq_logged <= (irq === 1'b1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input tready low outside reset, logged as runs
+  // ---------------------------------------------------------------------------
+  int hold_first;
+
+  initial hold_first = -1;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && s_tready !== 1'b1) begin
+      if (hold_first < 0) hold_first <= cycle;
+    end else if (hold_first >= 0) begin
+      if (rst_n === 1'b1) log_line($sformatf("hold %0d %0d", hold_first, cycle - 1));
+      hold_first <= -1;
     end
   end
 
