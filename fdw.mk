@@ -185,13 +185,23 @@ FDW_GLS_DIR      = $(BUILD)/gls/$(FDW_GLS_TEST)
 FDW_GLS_MODELS   = $(PDK_CELLS)/verilog/sg13g2_stdcell.v $(PDK_CELLS)/verilog/sg13g2_udp.v \
                    $(FDW_MACRO_MODELS)
 
+# $(call fdw_gls_tb,DIR,FILES): the testbench's file list for a netlist in DIR,
+# with FILES added. The testbench writes counters of the control unit by
+# hierarchical reference, which a flat netlist does not hold, so a copy of it
+# without those writes is compiled, and a stimulus that uses them is refused.
+fdw_gls_tb = sed -e '/^-f rtl\//d' -e "s|^dv/tb/tb_fdw_top.sv\$$|$(1)/tb_fdw_top.sv|" $(FDW_TB_F) > $(1)/tb.f && \
+             cat $(2) >> $(1)/tb.f && \
+             sed '/u_dut\.u_ctrl\.u_counters\./d' dv/tb/tb_fdw_top.sv > $(1)/tb_fdw_top.sv
+fdw_no_deposit = ! grep -q '^@[0-9]* deposit ' $(1) || { echo "$(2): the stimulus writes counters, which the netlist cannot take"; exit 1; }
+
 .PHONY: gls-fdw
 gls-fdw:
 	@[[ -f $(FDW_GLS_NETLIST) ]] || { echo "gls-fdw: no netlist $(FDW_GLS_NETLIST), run make pnr-fdw first"; exit 1; }
 	@d=$(FDW_GLS_DIR); rm -rf $$d; mkdir -p $$d; \
-	 sed '/^-f rtl\//d' $(FDW_TB_F) > $$d/tb.f; cat dv/gls/fdw_gls.f >> $$d/tb.f; \
+	 $(call fdw_gls_tb,$$d,dv/gls/fdw_gls.f); \
 	 if [[ -f dv/tests/cases/$(FDW_GLS_TEST).stim ]]; then cp dv/tests/cases/$(FDW_GLS_TEST).stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_fdw_stim.py $(FDW_GLS_TEST) --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
+	 if [[ -s $$d/test.stim ]]; then $(call fdw_no_deposit,$$d/test.stim,gls-fdw); fi; \
 	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $(FDW_GLS_TEST) no stimulus (see $$d/stim.log)" > $$d/result; \
 	 elif ! $(call sim_gls,$$d/tb.f,$(FDW_GLS_NETLIST),$(FDW_GLS_MODELS),FUNCTIONAL,tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log); then \
 	   echo "FAIL $(FDW_GLS_TEST) simulator exit (see $$d/sim.log)" > $$d/result; \
@@ -253,8 +263,9 @@ power-fdw:
 	@for file in 6_final.v 6_final.odb 6_final.sdc 6_final.spef; do \
 	   [[ -f $(FDW_RESULTS)/$$file ]] || { echo "power-fdw: no $(FDW_RESULTS)/$$file, run make pnr-fdw first"; exit 1; }; done
 	@rm -rf $(FDW_POWER_DIR) && mkdir -p $(FDW_POWER_DIR)
-	@sed '/^-f rtl\//d' $(FDW_TB_F) > $(FDW_POWER_DIR)/tb.f; cat dv/gls/fdw_activity.f >> $(FDW_POWER_DIR)/tb.f
+	@$(call fdw_gls_tb,$(FDW_POWER_DIR),dv/gls/fdw_activity.f)
 	$(PYTHON) dv/model/cpr_fdw_stim.py fdw_load --out $(FDW_POWER_DIR)/load.stim > $(FDW_POWER_DIR)/stim.log 2>&1
+	@$(call fdw_no_deposit,$(FDW_POWER_DIR)/load.stim,power-fdw)
 	grep -v ' pkt ' $(FDW_POWER_DIR)/load.stim > $(FDW_POWER_DIR)/idle.stim
 	@for window in load idle; do \
 	   d=$(FDW_POWER_DIR)/$$window; mkdir -p $$d; \
