@@ -217,9 +217,9 @@ gls-fdw:
 # against that synthesized netlist. Each step shows that every power-up of
 # its netlist acts as one of its reference, so the two together show it for
 # the routed netlist and the RTL. A single step from the RTL to the routed
-# netlist had not finished after 40 minutes, where the two steps take about
-# two, because the repairs of the layout rebuild logic that the hints of the
-# synthesis run do not describe.
+# netlist left 433 compare points undecided at its limit of 3,600 s, where
+# the two steps take a few minutes, because the repairs of the layout rebuild
+# logic that the hints of the synthesis run do not describe.
 FDW_EQ_SYNTH   ?= $(FDW_PNR_DIR)/$(FDW_TOP).v
 FDW_EQ_HINTS   ?= $(dir $(FDW_EQ_SYNTH))hints
 FDW_EQ_NETLIST ?= $(FDW_RESULTS)/6_final.v
