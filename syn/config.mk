@@ -36,6 +36,11 @@ export MACRO_PLACE_HALO  = 40 40
 export TAPCELL_TCL       = $(dir $(DESIGN_CONFIG))cpr_tapcell.tcl
 
 # Repairs
+# The design repairs keep 20 % of the slew and capacitance limits in hand,
+# because nets rerouted around congestion after them ended up to a fifth over.
+export SLEW_MARGIN       = 20
+export CAP_MARGIN        = 20
+
 # Global routing goes on where a few areas stay over capacity, so that
 # detailed routing clears them, and its DRC count decides.
 export PRE_RESIZE_TCL    = $(dir $(DESIGN_CONFIG))cpr_macro_buffers.tcl
@@ -44,6 +49,9 @@ export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_ste
 
 # Power grid
 export PDN_TCL = $(dir $(DESIGN_CONFIG))cpr_pdn.tcl
+
+# Limit repair after global routing
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))cpr_route_repair.tcl
 
 # Final checks
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))cpr_final_checks.tcl
