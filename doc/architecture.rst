@@ -435,7 +435,10 @@ The block is placed and routed by the OpenROAD flow for IHP SG13G2, starting
 from the synthesized netlist (make pnr). The settings are kept in
 syn/config.mk, the constraints in syn/cpr_layout.sdc, the rows and
 blockages around the macros in syn/cpr_tapcell.tcl and the supply grid in
-syn/cpr_pdn.tcl.
+syn/cpr_pdn.tcl. The slew and capacitance repairs keep a 20% margin, and
+they are repeated on the final global routes (syn/cpr_route_repair.tcl),
+because nets rerouted around the congested macro channels after the first
+repair ended up over their limits.
 
 13.1 Floorplan
 --------------
