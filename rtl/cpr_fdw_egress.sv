@@ -137,7 +137,7 @@ module cpr_fdw_egress
   assign m_axis_tvalid = rst_n && out_shown;
   assign m_axis_tdata  = out_data;
   assign m_axis_tkeep  = '1;
-  assign m_axis_tlast  = out_last;
+  assign m_axis_tlast  = out_valid && out_last;
 
   assign packet_out    = out_taken && out_last;
   assign idle          = !out_valid && !skid_valid;
