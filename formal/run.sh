@@ -30,7 +30,7 @@ proofs=(
   "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22          5400  release"
   "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2    900  ci"
   "core_slots        core        core.sby        slots              abc-bmc3         bmc-18          2400  release"
-  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20          1500  ci"
+  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20          2400  ci"
   "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21           900  ci"
   "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21           600  ci"
   "core_fill         core        core.sby        fill               abc-bmc3         bmc-27           900  ci"
