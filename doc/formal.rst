@@ -39,14 +39,20 @@ reset and says nothing beyond it. A cover task passes when every cover
 statement is reached within the stated number of cycles from reset, and a
 reach task when its trace is found within them.
 
-The last whole run, formal/run.sh with FORMAL_JOBS=2 after the refused
-marks of the stream unit were added, took 33 minutes 22 seconds of wall time
-on the shared 8-core build machine while simulations ran beside it (34
-minutes of processor time) and ended with 16 passed, 0 failed and
-stream_prove as its one known failure. The run before it, with
-FORMAL_JOBS=3 on a quieter machine, took 11 minutes 19 seconds. A proof is
-stopped after 2,500 s and then counts as failed. The run times in the table
-are from the last run.
+formal/run.sh runs one of two sets. make ci runs the set ci through make
+formal, and make release runs the set release, which holds the three longest
+router proofs (core_slots, core_move and core_move_reach). Each proof has its
+own wall-clock limit in formal/run.sh, about three times its run time on a
+loaded 2-core machine, and a proof that reaches it counts as failed.
+
+In a run of make ci on two processors (taskset -c 0,1, FORMAL_JOBS=2 beside
+the tests, coverage and mutants) the set ci ended with 24 passed, 0 failed
+and stream_prove as its one known failure, with core_drop the longest proof
+at 734 s. The set release passed in make release with core_move in 247 s,
+core_slots in 103 s and core_move_reach in 50 s. The run times in the table
+below are from an earlier run of every proof with FORMAL_JOBS=2 on the
+shared 8-core machine while simulations ran beside it, and are upper
+figures.
 
 .. list-table::
    :header-rows: 1
