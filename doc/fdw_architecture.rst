@@ -805,3 +805,26 @@ generate variable. Verilator 5.052 takes the sampled history of a net
 declared inside a generate block, for $past and for the antecedent of
 ``|=>``, from the first iteration, so a per-iteration net made every counter
 compare with counter 0 and fire after its first event.
+
+7 Layout
+========
+
+The engine is placed and routed whole by the OpenROAD flow for IHP SG13G2,
+starting from the synthesized netlist (make pnr-fdw). Its settings in
+syn/cpr_fdw_config.mk give a die of 2,600 um square with the core 20 um
+inside it, list its two SRAM macro sizes, and include the router's settings
+in syn/config.mk for rows, repairs, the supply grid and the final checks. The
+constraints are the router's (syn/cpr_layout.sdc), with the same port delays
+referenced to the clock tree. Hold is repaired to a margin of 0.3 ns rather
+than 0.2 ns, because routing took back up to 0.05 ns of a 0.2 ns repair at
+the fast corner between the input stages and the data FIFO of the ingress.
+There are no timing exceptions.
+
+The routed netlist is proved equal to the RTL in two steps (make eq-fdw):
+the synthesized netlist against the RTL, with the hints of the synthesis run
+that the layout started from, then the routed netlist against the
+synthesized one. A single step from the RTL to the routed netlist left
+compare points undecided at its budget of 3,600 s. The gate-level runs (make
+gls-fdw) and the power runs (make power-fdw) use a copy of the testbench
+without the counter deposits of fdw_count_limit, which reach into the RTL
+hierarchy, and refuse a stimulus that uses them.
