@@ -263,7 +263,7 @@ pnr:
 	$(call syn_run,$(RTL_F),$(PNR_TOP),syn/cpr_top.sdc,$(PNR_DIR)/$(PNR_TOP).v,$(PNR_DIR)/stat.txt,$(PNR_DIR)/synth.log,$(SYN_LIBS),$(SYN_LEF),-D CPR_SRAM_MACROS $(PNR_PARAMS)) \
 	  || { tail -40 $(PNR_DIR)/synth.log; exit 1; }
 	@grep -E '$(SYN_FIGURES)' $(PNR_DIR)/synth.log
-	$(call pnr_run,syn/config.mk,$(PNR_DIR)/$(PNR_TOP).v,$(PNR_DIR)/flow,$(PNR_DIR)/flow.log,DESIGN_NAME=$(PNR_TOP) $(PNR_VARS)) \
+	$(call pnr_run,syn/cpr_top_config.mk,$(PNR_DIR)/$(PNR_TOP).v,$(PNR_DIR)/flow,$(PNR_DIR)/flow.log,DESIGN_NAME=$(PNR_TOP) $(PNR_VARS)) \
 	  || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)/flow
 

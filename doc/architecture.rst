@@ -432,10 +432,11 @@ shows what the clock gates leave.
 =========
 
 The block is placed and routed by the OpenROAD flow for IHP SG13G2, starting
-from the synthesized netlist (make pnr). The settings are kept in
-syn/config.mk, the constraints in syn/cpr_layout.sdc, the rows and
-blockages around the macros in syn/cpr_tapcell.tcl and the supply grid in
-syn/cpr_pdn.tcl. The slew and capacitance repairs keep a 20% margin, and
+from the synthesized netlist (make pnr). The settings shared with the
+engine are kept in syn/config.mk, which the router's own settings in
+syn/cpr_top_config.mk include. The constraints are in syn/cpr_layout.sdc,
+the rows and blockages around the macros in syn/cpr_tapcell.tcl and the
+supply grid in syn/cpr_pdn.tcl. The slew and capacitance repairs keep a 20% margin, and
 they are repeated on the final global routes (syn/cpr_route_repair.tcl),
 because nets rerouted around the congested macro channels after the first
 repair ended up over their limits.
@@ -461,6 +462,16 @@ after global placement and moved by detailed placement to the nearest row
 (syn/cpr_macro_buffers.tcl). These buffers are marked dont_touch, so later
 repairs keep them, and the wire behind each buffer is repaired like any
 other net.
+
+A few write-data nets of a buffer bank run from multiplexers far from their
+SRAM through a congested channel, and no resizing of the driver keeps the
+slew at the macro pin within the macro's limit of 0.595 ns at the slow corner.
+After the repeated repair on the final global routes, every SRAM input whose
+estimated slew still exceeds 80% of that limit therefore gets one
+sg13g2_buf_4 at its pin, which detailed placement moves to the nearest row
+(syn/cpr_top_route_repair.tcl). The margin covers detailed routes, which come
+out slower than the estimate. The layout of the committed netlist buffers
+three such inputs, all in bank 2.
 
 13.2 Supply grid
 ----------------
