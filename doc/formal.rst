@@ -48,7 +48,7 @@ loaded 2-core machine, and a proof that reaches it counts as failed.
 In a run of make ci on two processors (taskset -c 0,1, FORMAL_JOBS=2 beside
 the tests, coverage and mutants) the set ci ended with 24 passed, 0 failed
 and stream_prove as its one known failure, with core_drop the longest proof
-at 734 s. The set release passed in make release with core_move in 276 s,
+at 614 s. The set release passed in make release with core_move in 276 s,
 core_slots in 99 s and core_move_reach in 49 s. The run times in the table
 below are from an earlier run of every proof with FORMAL_JOBS=2 on the
 shared 8-core machine while simulations ran beside it, and are upper
