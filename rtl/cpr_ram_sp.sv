@@ -30,8 +30,8 @@
 
 // read_data holds through writes and idle cycles, as the macro output does.
 // With CPR_SRAM_MACROS defined, arrays over 4,096 bits are built from IHP
-// SG13G2 macros of MACRO_DEPTH words, 1,024 or 256. Contents start undefined
-// in both builds.
+// SG13G2 macros of MACRO_DEPTH words, 1,024 or 256, or 4,096 for a width of
+// 16 bits. Contents start undefined in both builds.
 module cpr_ram_sp #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 1024,
@@ -69,8 +69,12 @@ module cpr_ram_sp #(
       $error("cpr_ram_sp: no SRAM macro tiling for %0d x %0d bits", DEPTH, WIDTH);
     end
 
-    if (MACRO_DEPTH != 1024 && MACRO_DEPTH != 256) begin : g_no_macro
+    if (MACRO_DEPTH != 1024 && MACRO_DEPTH != 256 && MACRO_DEPTH != 4096) begin : g_no_macro
       $error("cpr_ram_sp: no SRAM macro of %0d words", MACRO_DEPTH);
+    end
+
+    if (MACRO_DEPTH == 4096 && MACRO_WIDTH != 16) begin : g_no_deep_macro
+      $error("cpr_ram_sp: no SRAM macro of 4096 x %0d bits in this wrapper", MACRO_WIDTH);
     end
 
     if (MACRO_DEPTH == 256 && MACRO_WIDTH == 8) begin : g_no_narrow_macro
@@ -119,6 +123,8 @@ module cpr_ram_sp #(
           `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist)
         end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 16) begin : g_256x16
           `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_256x16_c2_bm_bist)
+        end else if (MACRO_DEPTH == 4096) begin : g_4096x16
+          `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_4096x16_c3_bm_bist)
         end else if (MACRO_WIDTH == 64) begin : g_1024x64
           `CPR_RAM_SP_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist)
         end else if (MACRO_WIDTH == 32) begin : g_1024x32
