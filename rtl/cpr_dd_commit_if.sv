@@ -5,11 +5,13 @@
 // While map_pending is high, bins t with d(t, boundary) >= 0 are normalized
 // with the shadow gains and take the shadow EXPECT. While slope_pending is
 // high, outputs t with d(t, boundary) >= 0 are swept with the shadow slopes
-// and carry epoch + 1. The bins report the newest closed bin and the sweep
-// its next output, from which the tables take their swaps.
+// and carry epoch + 1. arm is high for one cycle at every accepted commit,
+// an immediate one included. The bins report the newest closed bin and the
+// sweep its next output, from which the tables take their swaps.
 interface cpr_dd_commit_if;
   import cpr_dd_pkg::*;
 
+  logic    arm;
   logic    map_pending;
   logic    slope_pending;
   seq_t    boundary;
@@ -22,6 +24,7 @@ interface cpr_dd_commit_if;
   seq_t    next_output;
 
   modport tables(
+      output arm,
       output map_pending,
       output slope_pending,
       output boundary,
@@ -34,6 +37,7 @@ interface cpr_dd_commit_if;
   );
 
   modport binning(
+      input arm,
       input map_pending,
       input slope_pending,
       input boundary,
@@ -54,6 +58,7 @@ interface cpr_dd_commit_if;
   );
 
   modport monitor(
+      input arm,
       input map_pending,
       input slope_pending,
       input boundary,

@@ -9,7 +9,10 @@ interface cpr_dd_gain_if;
   import cpr_dd_pkg::*;
 
   logic              read;
+  // Eight channel bits at every size, of which the small build reads four
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [7:0] channel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              shadow;
   gain_entry_t       entry;
 

@@ -8,7 +8,10 @@ interface cpr_dd_mean_if;
   import cpr_dd_pkg::*;
 
   logic        read;
+  // Eight channel bits at every size, of which the small build reads four
+  /* verilator lint_off UNUSEDSIGNAL */
   logic  [7:0] channel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        done;
   mean_t       mean;
   logic        primed;
