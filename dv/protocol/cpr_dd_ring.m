@@ -342,6 +342,8 @@ begin
     skip_floor := plus(minus(cleared, RING), 1);
     return;
   end;
+  assert !(slot[s].state = CLEAN & diff(slot[s].bin, cleared) > 0)
+    "walker clears the slot of a newer bin";
   slot[s].bin := cleared;
   slot[s].state := CLEAN;
   cleared := plus(cleared, 1);
@@ -531,6 +533,10 @@ ruleset disable : boolean do
     commit_valid := false;
     for i : 0..QUEUE-1 do
       if i < queued then queue[i].stale := true; end;
+    end;
+    -- The store keeps its data, but none of it belongs to the new time base
+    for x : slot_t do
+      slot[x].state := STALE;
     end;
     enable := !disable;
   end;
