@@ -257,9 +257,14 @@ of every other packet whose header passes its checks is made at the header
 beat. A malformed packet is counted at the edge at which its fault is known:
 its tlast for a header fault, a truncated packet or partial tkeep, payload
 beat P - 1 for an oversized packet, and the stop for a stopped packet. A
-packet that passes classes 1 to 4 enters the verdict queue of the bins in
-the cycle after its last beat and is judged there (section 8.1). Its verdict
-counts it.
+packet that passes classes 1 to 4 enters the verdict queue of the bins a
+fixed 6 cycles after its last beat and is judged there (section 8.1). Its
+verdict counts it.
+
+A packet whose lookup was made before a restart (section 8.5) and whose
+verdict would come after it is counted as disabled, whether it is still in
+the ingress or already in the verdict queue at the restart. So every packet
+that the bins judge after a restart was looked up in the new time base.
 
 5.3 Stopped input
 -----------------
@@ -334,7 +339,10 @@ The lookup of header n is made in the order below.
    reset has not finished.
 5. Otherwise the lookup is accepted. The packet takes its base and is in
    flight on its copy until the bins have judged it or it turns out
-   malformed.
+   malformed. A lookup of n with d(n, B) < 0 made while the map swap is
+   pending and bin B - 1 has already closed is not counted in flight,
+   because that packet can only be late, so a source that lags the others
+   never holds the swap.
 
 So one corrupted sequence number can move neither H nor a commit boundary.
 
@@ -494,8 +502,11 @@ The store is a ring of W = 512 bins. Bin t lies in slot t mod 512, and every
 channel of a slot holds one 16-bit value x. The first taken or fill packet of
 a bin clears the bin's slot before its own values are written. A bin that
 closes with no packet is cleared after its close, in cycles that packet
-writes leave free. Closed bins are cleared in order, and bins older than
-tc - W + 1 are passed over because no output will read them.
+writes leave free. Closed bins are cleared in order. A closed bin older than
+tc + L - W + 1 is passed over and not cleared, because its slot can already
+hold an open bin, and the check is made again before every row of a clear.
+The outputs that would read a bin that was passed over are skipped first
+(section 9.3).
 
 Before the slot of bin n is cleared, every output t with d(n - W, t) >= 0
 must be finished or skipped, because those outputs are the last readers of
@@ -558,9 +569,11 @@ about two.
 
 When the bins need the slot of bin n and the sweep has not finished every
 output up to n - W, every output from the next output up to n - W is
-skipped, and a pass in progress on one of them is aborted and hands over
-nothing. Each skipped output is counted and sets the skip cause. The search
-ends the runs that a skip cuts (section 10.2).
+skipped. When closed bins are passed over (section 8.4), every output up to
+the last bin passed over is skipped in the same way. A pass in progress on
+a skipped output is aborted and hands over nothing. Each skipped output is
+counted and sets the skip cause. The search ends the runs that a skip cuts
+(section 10.2).
 
 At a restart the pass in progress is aborted, and the due outputs that were
 not finished, the aborted one included, are counted as discarded outputs.
@@ -606,9 +619,10 @@ greater than the peak's, so the first of equal figures stays the peak. A
 record is made:
 
 - at the first output of the trial that is not a hit, which ends the run,
-- at the output at which the length reaches RUN_MAX, flagged run_max, which
-  ends the run,
-- at a skip, for every trial with a run, flagged cut_skip,
+- at the output at which the length reaches or passes RUN_MAX, flagged
+  run_max, which ends the run (RUN_MAX may have been lowered during the
+  run),
+- at a skip, for every trial with a run, flagged cut_skip and skipped,
 - at a restart, for every trial with a run, flagged cut_rebase.
 
 A skip sets the skipped bit of every trial without a run and clears the
@@ -849,6 +863,9 @@ Bit  Command     Action
 2    clear       every counter to 0
 ===  ==========  =============================================================
 
+A refused commit makes the write complete with pslverr, and the re-base and
+clear bits of the same write still take effect.
+
 13 Reset
 ========
 
@@ -879,3 +896,107 @@ record after the closing of the bin that makes its     2,048 cycles or fewer
 run's ending output due, sweep idle, port ready
 copy-back after the later swap                         section 7.4
 =====================================================  =======================
+
+15 Protocol model results
+=========================
+
+The bin ring, the sweep and the commit with its two swaps were model-checked
+in Murphi while the RTL of the bins, the sweep and the tables was written,
+and the model's findings were applied to that RTL before its top-level tests
+passed. The model is kept in dv/protocol and is run by make model, outside make ci. It
+treats the lookup, the verdicts, the walker, the sweep and the tables as
+rules that fire one at a time, and it takes a swap at the first step at which
+its conditions hold, so no other rule fires while a swap is ready, as the
+tables take it at the first edge. Each slot of the ring carries the bin that
+it was last cleared or written for and whether that content belongs to the
+current time base.
+
+The model checks the following:
+
+- a pass reads only slots that hold its bins, closed and clean, in every
+  step of the pass,
+- the walker never clears the slot of a newer bin that has been written,
+- outputs are finished or skipped exactly once and in order,
+- every bin at or after the boundary of a commit is filled with the new
+  gains and every bin before it with the old, and the same holds for the
+  outputs and the slopes,
+- every output of a pass is swept with one slope copy,
+- the in-flight counts of the two map copies equal the packets in the
+  verdict queue that are counted on them.
+
+Three liveness properties state that from every reachable state a state can
+be reached in which no commit is in progress, the verdict queue is empty and
+no skip request is pending. They also rule out deadlock.
+
+15.1 Sizes and results
+----------------------
+
+The model was checked at the size below: a ring of 4 slots, 2 open bins,
+KLIM = 1, a verdict queue of 2 packets, J = 4 and K = 3, with sequences
+modulo 32 that start at 29, so every run crosses the wrap. EXPECT is one
+packet a bin. A run has at most 7 headers, each at H - 1 to H + 3 or beyond
+the jump limit, and at most 2 commit commands, each at N = H, H + 1 or
+H + 2. Restarts, by re-base or by disable and enable, come at any step.
+
+The state count and run time are given in the table below, measured with
+make model on two threads while the machine also ran other jobs (load average
+above 20 on eight cores), so the time is an upper figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - Dedispersion bin ring and commit (cpr_dd_ring)
+     - 8,246,177
+     - 185 s
+     - no error
+
+Two checks were seen to fail on deliberate faults in copies of the model.
+With the walker passing over only the bins older than tc - W + 1, the model
+reports a walker clear of the slot of a newer bin. With packets looked up
+before a restart judged as ordinary packets after it, the model reaches a
+running time base with H unset.
+
+15.2 Findings and decisions
+---------------------------
+
+The model found one fault in the plan. A packet that was looked up before a
+re-base and judged after it set the origin of the new time base while H was
+still unset, so a commit command then found H unset and swapped both copies
+at once while the sweep was in a pass that read the old slopes. A packet
+looked up before a restart is now counted as disabled when its verdict would
+come after it (section 5.2), so the bins run only once a lookup of the new
+time base has set H.
+
+The following was settled while writing the model:
+
+- A swap must be taken at the first edge at which its conditions hold. When
+  the model let other rules run first, the run could move half the sequence
+  space past a pending boundary, after which the serial comparisons with B
+  turn over.
+- A late packet that is looked up while the map swap is pending must not be
+  counted in flight once bin B - 1 has closed, or a source that lags the
+  others holds the swap (section 7.2).
+- The walker must pass over the closed bins whose slots an open bin can
+  already hold, which are those older than tc + L - W + 1, not tc - W + 1
+  (section 8.4).
+- Once both swaps are taken, the boundary is no longer compared, so a commit
+  whose copy-back is slow never turns its boundary over.
+
+15.3 What the model leaves out
+------------------------------
+
+The model leaves out the channels, the values and the arithmetic, the
+normalization and the means, the store's rows (a slot is cleared or written
+in one step), the verdicts' duplicate and fill cases, EXPECT other than one
+packet a bin, missing and incomplete counts, the search and the records,
+the copy-back (a commit is done in one step once both swaps are taken), the
+table writes, the counters and the interrupt. A restart marks every slot as
+holding no bin of the new time base, which the bins achieve with their
+written bits. Headers never run more than 13 slices ahead of the walker,
+because a packet takes at least nine cycles and the walker passes over old
+bins in fewer, and the 5-bit sequence of the model would otherwise turn over.
