@@ -6,7 +6,8 @@
 // most. Its response is valid exactly LOOKUP_LATENCY cycles later. An accepted
 // lookup counts its packet in flight on copy rsp_copy until the bins judge it,
 // or until the ingress gives it back with release when the packet turns out
-// malformed.
+// malformed. An accepted lookup with rsp_counted low is not in flight, and
+// its packet is never released.
 interface cpr_dd_lookup_if;
   import cpr_dd_pkg::*;
 
@@ -18,6 +19,7 @@ interface cpr_dd_lookup_if;
   lookup_result_e       rsp_result;
   logic           [7:0] rsp_base;
   logic                 rsp_copy;
+  logic                 rsp_counted;
 
   logic                 release_valid;
   logic                 release_copy;
@@ -30,6 +32,7 @@ interface cpr_dd_lookup_if;
       input rsp_result,
       input rsp_base,
       input rsp_copy,
+      input rsp_counted,
       output release_valid,
       output release_copy
   );
@@ -42,6 +45,7 @@ interface cpr_dd_lookup_if;
       output rsp_result,
       output rsp_base,
       output rsp_copy,
+      output rsp_counted,
       input release_valid,
       input release_copy
   );
@@ -54,6 +58,7 @@ interface cpr_dd_lookup_if;
       input rsp_result,
       input rsp_base,
       input rsp_copy,
+      input rsp_counted,
       input release_valid,
       input release_copy
   );

@@ -3,9 +3,10 @@
 // =============================================================================
 
 // One transfer per packet that passed its header checks, its lookup and its
-// framing check, in the cycle after its last beat. Transfers are at least
+// framing check, 6 cycles after its last beat. Transfers are at least
 // P + 1 cycles apart, and the bins take every one. Only the first C lanes of
-// power and saturated carry channels; the others are zero.
+// power and saturated carry channels; the others are zero. A packet with
+// counted low is not in flight on its copy, and its verdict releases nothing.
 interface cpr_dd_packet_if;
   import cpr_dd_pkg::*;
 
@@ -14,6 +15,7 @@ interface cpr_dd_packet_if;
   logic                         fill;
   logic   [                7:0] base;
   logic                         copy;
+  logic                         counted;
   power_t [PACKET_CHANNELS-1:0] power;
   logic   [PACKET_CHANNELS-1:0] saturated;
 
@@ -23,6 +25,7 @@ interface cpr_dd_packet_if;
       output fill,
       output base,
       output copy,
+      output counted,
       output power,
       output saturated
   );
@@ -33,6 +36,7 @@ interface cpr_dd_packet_if;
       input fill,
       input base,
       input copy,
+      input counted,
       input power,
       input saturated
   );
@@ -43,6 +47,7 @@ interface cpr_dd_packet_if;
       input fill,
       input base,
       input copy,
+      input counted,
       input power,
       input saturated
   );
