@@ -1,0 +1,50 @@
+// =============================================================================
+// cpr_dd_bins_bind.sv : binds the bins checker
+// =============================================================================
+
+bind cpr_dd_bins cpr_dd_bins_check #(
+    .RING_BINS(RING_BINS),
+    .PENDING  (PENDING)
+) u_bins_check (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .restart         (restart),
+    .packet_valid    (packets.valid),
+    .queue_count     (queue_count),
+    .head_valid      (head_valid_q),
+    .judge           (judge),
+    .stale           (stale),
+    .stale_count     (stale_q),
+    .step_valid      (step_valid_q),
+    .claim           (u_clear.claim_valid),
+    .zero_push       (u_clear.u_zero_queue.push),
+    .zero_count      (u_clear.zero_queue_count),
+    .row_push        (u_clear.u_row_queue.push),
+    .row_count       (u_clear.row_queue_count),
+    .entry_valid     (u_clear.entry_valid_q),
+    .running         (running_q),
+    .newest          (newest_q),
+    .cleared         (window.cleared),
+    .walk_valid      (window.walk_valid),
+    .walk_bin        (window.walk_bin),
+    .skip_request    (window.skip_request),
+    .skip_floor      (window.skip_floor),
+    .floor_valid     (u_clear.floor_valid_q),
+    .reader          (window.reader),
+    .walk_position   (u_clear.walk_q),
+    .live_floor      (u_clear.live_floor),
+    .zero_bin        (u_clear.zero_bin),
+    .store_write     (store.write),
+    .row_go          (u_clear.row_go),
+    .zero_go         (u_clear.zero_go),
+    .walk_go         (u_clear.walk_go),
+    .taken           (events.taken),
+    .fill            (events.fill),
+    .late            (events.late),
+    .duplicate       (events.duplicate),
+    .disabled_verdict(disabled_verdict),
+    .release_valid   (gains.release_valid),
+    .gain_read       (gains.read),
+    .emit_last       (u_norm.emit_last),
+    .counted         (u_norm.counted_q)
+);
