@@ -177,17 +177,18 @@ module cpr_dd_sweep_results
 
   // The write slot, the tail and the entry before it are kept in registers
   // rather than added up from head and count, to keep that sum out of the
-  // merge decision. A pop leaves all three alone.
+  // merge decision. A pop leaves all three alone, and so does an append in
+  // the cycle of a removal, which the sweep never asks for.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_index_q <= '0;
       tail_q        <= index_t'(EVENT_DEPTH - 1);
       before_tail_q <= index_t'(EVENT_DEPTH - 2);
-    end else if (append) begin
+    end else if (append && !remove_skip) begin
       write_index_q <= advance(write_index_q, count_t'(1));
       tail_q        <= write_index_q;
       before_tail_q <= tail_q;
-    end else if (remove_skip) begin
+    end else if (remove_skip && !append) begin
       write_index_q <= tail_q;
       tail_q        <= before_tail_q;
       before_tail_q <= retreat(before_tail_q);
