@@ -5,8 +5,9 @@
 // While map_pending is high, bins t with d(t, boundary) >= 0 are normalized
 // with the shadow gains and take the shadow EXPECT. While slope_pending is
 // high, outputs t with d(t, boundary) >= 0 are swept with the shadow slopes
-// and carry epoch + 1. arm is high for one cycle at every accepted commit,
-// an immediate one included. The bins report the newest closed bin and the
+// and carry epoch + 1. arm is a registered pulse at every accepted commit,
+// an immediate one included, high in the first cycle in which the commit's
+// copies can be read. The bins report the newest closed bin and the
 // sweep its next output, from which the tables take their swaps.
 interface cpr_dd_commit_if;
   import cpr_dd_pkg::*;
