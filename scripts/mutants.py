@@ -39,6 +39,13 @@ UNIT_FILES = {
     "fdw_lanes": r"rtl/cpr_fdw_lane.*\.sv",
     "fdw_egress": r"rtl/cpr_fdw_egress.*\.sv",
     "fdw_ctrl": r"rtl/cpr_fdw_ctrl.*\.sv",
+    "dd_ingress": r"rtl/cpr_dd_(ingress|header).*\.sv",
+    "dd_tables": r"rtl/cpr_dd_tables.*\.sv",
+    "dd_bins": r"rtl/cpr_dd_bins.*\.sv",
+    "dd_sweep": r"rtl/cpr_dd_(sweep|store).*\.sv",
+    "dd_search": r"rtl/cpr_dd_search.*\.sv",
+    "dd_report": r"rtl/cpr_dd_report\.sv",
+    "dd_ctrl": r"rtl/cpr_dd_ctrl.*\.sv",
 }
 
 # Test that must catch a fault of each unit
@@ -56,6 +63,13 @@ UNIT_TEST = {
     "fdw_lanes": "fdw_saturation",
     "fdw_egress": "fdw_smoke",
     "fdw_ctrl": "fdw_apb_rules",
+    "dd_ingress": "dd_malformed",
+    "dd_tables": "unit_dd_tables",
+    "dd_bins": "dd_random_1",
+    "dd_sweep": "unit_dd_sweep",
+    "dd_search": "dd_thresh_min",
+    "dd_report": "dd_backpressure",
+    "dd_ctrl": "dd_apb_rules",
 }
 
 # Fixed operator list, tried in this order
