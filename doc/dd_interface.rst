@@ -410,6 +410,8 @@ edge.
 Case                                                   Outcome
 =====================================================  =========================================
 commit command and lookup on one edge                  lookup first, the arm sees its H
+commit command within 4 cycles after a header          either order: the header is looked up
+                                                       by the fourth edge after it is taken
 table write or shadow read while a commit is           pslverr, nothing written
 in progress
 commit command while a commit is in progress           refused
