@@ -324,13 +324,16 @@ class Stream:
         self.results = results
         self.made = 0
         self.matched = 0
+        # Cycles from the edge at which a record's output was due to the
+        # record's transfer, for the latency target
+        self.latencies = []
         # Records made before a reset at this edge may be lost with the FIFO
         self.reset_edge = INF
 
     def peek(self):
         return self.records[self.position] if self.position < len(self.records) else None
 
-    def expect(self, record, where):
+    def expect(self, record, where, due=None):
         self.made += 1
         value = record.pack()
         seen = self.peek()
@@ -338,6 +341,8 @@ class Stream:
             self.position += 1
             self.matched += 1
             self.results.passed += 1
+            if due is not None and due < INF:
+                self.latencies.append(seen.cycle - due)
             return
         got = unpack_record(seen.value) if seen is not None else None
         same_place = (got is not None and got.output_time == record.output_time
@@ -467,7 +472,7 @@ def search_segments(engine, log, results, drops_possible):
                     settings = settings_at(engine, output.due)
                     for record in search.apply_pass(output.time, output.sums, output.epoch,
                                                     output.incomplete, output.clamped, settings):
-                        stream.expect(record, f"output {output.time & MASK32:#x}")
+                        stream.expect(record, f"output {output.time & MASK32:#x}", output.due)
                     tallies["clamped"][0] += int(output.clamped.sum())
                     tallies["clamped"][1] += int(output.clamped.sum())
                     tallies["made"][0] += engine.trials
@@ -527,7 +532,7 @@ def search_segments(engine, log, results, drops_possible):
                 records = search.apply_pass(output.time, output.sums, output.epoch,
                                             output.incomplete, output.clamped, choices[0])
             for record in records:
-                stream.expect(record, f"output {time32:#x}")
+                stream.expect(record, f"output {time32:#x}", output.due)
             tallies["clamped"][0] += int(output.clamped.sum())
             tallies["clamped"][1] += int(output.clamped.sum())
             tallies["made"][0] += len(records)
@@ -740,9 +745,37 @@ def main():
         else:
             first[0].note(f"no order of the racing events fits the log ({tried} tried)")
     results = chosen[0]
+    check_targets(arguments.name, log, results)
     results.show()
     print(f"{arguments.name}: {results.passed} passed, {results.failed} failed")
     return 0 if results.failed == 0 else 1
+
+
+# Record latency of the specification's performance table, from the edge at
+# which the output that made the record was due, which is at or after the
+# closing of its last bin
+LATENCY_LIMIT = 2048
+
+
+def check_targets(name, log, results):
+    """Target figures: the record latency of every test, which dd_latency
+    bounds, and no skip and no input stall in the throughput runs."""
+    stream = getattr(results, "stream", None)
+    if stream is not None and stream.latencies:
+        worst = max(stream.latencies)
+        results.note(f"record latency: worst {worst} cycles over {len(stream.latencies)} records")
+        if name.startswith("dd_latency"):
+            results.check(worst <= LATENCY_LIMIT, f"record latency {worst} cycles exceeds "
+                                                  f"{LATENCY_LIMIT}", "latency")
+    elif name.startswith("dd_latency"):
+        results.fail("no record to measure the latency on", "latency")
+    if name.startswith("dd_throughput"):
+        stalls = sum(1 for waits in log.waits.values() for wait in waits if wait[3] == "h")
+        results.check(stalls == 0, f"{stalls} spells of tready low at the input", "throughput")
+        skipped = [record.data for record in log.apb
+                   if record.dump and record.address == model.COUNTER_BASE + 4 * model.C_SKIPPED]
+        results.check(skipped == [0], f"skipped outputs read {skipped} at the end, expected 0",
+                      "throughput")
 
 
 def compare_once(packets, log, base, drops_possible, ordering):
@@ -764,6 +797,7 @@ def compare_once(packets, log, base, drops_possible, ordering):
     compare_apb(engine, apb_expect, log, results)
     compare_busy(engine, log, results)
     compare_dump(engine, log, results, stream, tallies, drops_possible)
+    results.stream = stream
     # A race that the stimulus does not declare is a fault of the stimulus
     # when any check fails, because the order of events is then unknown
     for cycle, what, index, kind in races:
