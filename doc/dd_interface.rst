@@ -577,8 +577,9 @@ a skipped output is aborted and hands over nothing. Each skipped output is
 counted and sets the skip cause. The search ends the runs that a skip cuts
 (section 10.2).
 
-At a restart the pass in progress is aborted, and the due outputs that were
-not finished, the aborted one included, are counted as discarded outputs.
+At a restart the pass in progress is aborted, and every output from the
+next output t with d(tc, t) >= KLIM, the aborted one included, is counted as
+a discarded output, whether or not the walker has cleared its bins yet.
 Outputs finished before the restart are still searched.
 
 Which outputs are skipped depends on how far the sweep lags the window, so it
@@ -700,7 +701,7 @@ i   Counter             Counts
 16  refused             refused commit commands
 17  early commits       commits completed early at a restart
 18  discarded bins      open bins with packets discarded at a restart
-19  discarded outputs   due outputs discarded at a restart
+19  discarded outputs   outputs discarded at a restart (section 9.3)
 ==  ==================  =======================================================
 
 Once every packet has been judged, packets in equals the sum of counters 1
