@@ -6,10 +6,17 @@
 SIM            ?= poppy
 SIM_THREADS    ?= 1
 SIM_FLAGS      ?= --threads $(SIM_THREADS)
+# The tests' runs cap the threads on which poppy builds the design beside the
+# simulating one, one per processor without the cap. Capped to one, both stay
+# busy through a run (user time 1.6 to 1.9 times the wall time), so one such
+# run holds SIM_SLOTS slots of make's job server.
+SIM_BUILD_THREADS ?= 1
+SIM_SLOTS      ?= 2
 # $(call sim_run,FILELIST,TOP,SEED,PLUSARGS,LOG)
-sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) $(4) > $(5) 2>&1
+sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) --build-threads $(SIM_BUILD_THREADS) $(4) > $(5) 2>&1
 # $(call sim_run_random,FILELIST,TOP,SEED,PLUSARGS,LOG,MODULE): random two-state start
-sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) --two-state=random:$(3) --two-state-module $(6) $(4) > $(5) 2>&1
+sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) --build-threads $(SIM_BUILD_THREADS) \
+                 --two-state=random:$(3) --two-state-module $(6) $(4) > $(5) 2>&1
 
 # $(call sim_gls,FILELIST,NETLIST,MODELS,DEFINES,TOP,SEED,PLUSARGS,LOG): a gate netlist
 # in four states from unknown values, without specify blocks
@@ -26,6 +33,11 @@ sim_activity = $(SIM) sim -f $(1) $(2) $(3) $(foreach define,$(4),-D$(define)) -
 
 # A build error of the simulator, as against a failed check at run time
 SIM_BUILD_ERROR = ^[^ ]+:[0-9]+: error:
+
+# Formal proofs (SymbiYosys): Yosys, and slang inside its read_slang, run
+# passes on a thread per processor unless capped. Capped, a proof runs on
+# one processor and takes one slot of make's job server.
+export YOSYS_MAX_THREADS ?= 1
 
 # Synthesis
 SYN            ?= gatesyn
