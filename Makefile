@@ -2,8 +2,32 @@
 # Makefile : lint, test, elab, coverage, mutants and sign-off targets
 # =============================================================================
 
+# -----------------------------------------------------------------------------
+# make ci, and the hook by which a block's include joins it
+# -----------------------------------------------------------------------------
+# make ci runs one make -j$(JOBS) whose targets are the units of work of every
+# check: each test, each coverage build and run, each proof, each mutant, lint
+# and elab. No script starts jobs of its own, so no more than JOBS processors
+# are busy. A simulation holds SIM_SLOTS slots (tools/tools.mk). An include
+# such as fdw.mk or dd.mk adds its block by appending to these variables:
+#   CI_TEST_RESULTS  result files of its tests, each with a rule that always
+#                    writes it; make test counts them in its summary
+#   CI_CHECKS        summary targets of checks of its own, such as a coverage
+#                    report, whose prerequisites are their units of work
+#   CI_DIRS          folders of those checks, emptied before each run
+#   CI_FIRST         its longest units of work, which make ci starts first
+#   PROOF_TABLE      rows of the table of formal/run.sh, each ended by ';'
+# Its mutants are rows of dv/mutants/mutants.tsv, of units listed in
+# dv/mutants/enabled.txt.
+CI_TEST_RESULTS :=
+CI_CHECKS       :=
+CI_DIRS         :=
+CI_FIRST        :=
+PROOF_TABLE     :=
+
 include tools/tools.mk
 include fdw.mk
+include dd.mk
 
 .DEFAULT_GOAL := all
 
@@ -13,6 +37,9 @@ BUILD       ?= build
 PYTHON      ?= python3
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
+# NumPy of the reference models would start a thread per processor (its
+# OpenBLAS; OMP_NUM_THREADS is left alone, since nproc obeys it)
+export OPENBLAS_NUM_THREADS := 1
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -31,22 +58,15 @@ UNIT_TESTS  := buffer stream remap_ctrl
 TOP_TESTS   := $(shell cat dv/tests/top_tests.txt 2>/dev/null | sed -e 's/#.*//' | xargs)
 KNOWN_FAIL  := dv/tests/known_failures.txt
 
-.PHONY: all ci ci-test ci-coverage ci-formal ci-mutants lint test elab coverage formal mutants one release synth eq gls pnr model format clean
+.PHONY: all ci lint test elab coverage formal mutants one release synth eq gls pnr model format clean \
+        test-summary coverage-report formal-summary mutants-summary
 all: lint test elab
 
-# Every check side by side on one job server, the tests first. Each check
-# prints its own summary, and every one runs to the end.
+# Every check side by side on one job server. Each check prints its own
+# summary when its last unit of work ends, and every one runs to the end.
 ci:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=recurse ci-test lint elab \
-	  ci-coverage ci-formal ci-mutants
-
-ci-test ci-coverage:
-	@$(MAKE) --no-print-directory $(patsubst ci-%,%,$@)
-
-# The proofs and mutants yield to the tests, whose longest run sets the length
-# of a parallel run
-ci-formal ci-mutants:
-	@nice -n 10 $(MAKE) --no-print-directory $(patsubst ci-%,%,$@)
+	@rm -rf $(CI_DIRS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(CI_FIRST) $(CI_CHECKS)
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on every shipped build
@@ -66,7 +86,7 @@ lint:
 	slang -q -f $(RTL_F) -DCPR_SRAM_MACROS -DFUNCTIONAL $(MACRO_MODELS) \
 	  $(PDK_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  $(PDK_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v --top cpr_top
-	@$(MAKE) --no-print-directory $(FDW_LINT_TARGETS)
+	@$(MAKE) --no-print-directory $(FDW_LINT_TARGETS) $(DD_LINT_TARGETS)
 	@echo "lint: passed"
 
 # -----------------------------------------------------------------------------
@@ -75,7 +95,7 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call syn_elab,$(RTL_F),cpr_top,$(BUILD)/elab/elab.log) || { cat $(BUILD)/elab/elab.log; exit 1; }
-	@$(MAKE) --no-print-directory $(FDW_ELAB_TARGETS)
+	@$(MAKE) --no-print-directory $(FDW_ELAB_TARGETS) $(DD_ELAB_TARGETS)
 	@echo "elab: passed"
 
 # -----------------------------------------------------------------------------
@@ -83,27 +103,47 @@ elab:
 # -----------------------------------------------------------------------------
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/test/unit_$(t).result)
 # The longest runs start first, because they set the length of a parallel run
-LONG_TESTS   := review_r5_stall review_r5_stall_gaps corner_stall target4_short target1_short
+# (their order from the times of the poppy and coverage runs in make ci)
+LONG_TESTS   := target4_short review_r5_stall_gaps review_r5_stall corner_stall throughput target1_short
 TOP_ORDER    := $(foreach t,$(LONG_TESTS),$(filter $(t),$(TOP_TESTS))) \
                 $(filter-out $(LONG_TESTS),$(TOP_TESTS))
 TOP_RESULTS  := $(foreach t,$(TOP_ORDER),$(BUILD)/test/top_$(t).result)
+CI_TEST_RESULTS := $(TOP_RESULTS) $(UNIT_RESULTS) $(CI_TEST_RESULTS)
+CI_DIRS      += $(BUILD)/test
 # A call from make ci shares its job server, a call on its own takes JOBS
 SUB_JOBS      = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
-# Wall-clock limit of one simulation, to stop a hung run. The longest test of
-# make test takes about 6 minutes on a loaded 2-core machine.
+# Wall-clock limit of one simulation (poppy or a Verilator coverage run), to
+# stop a hung run: three times the longest run measured in make ci, see the
+# comment of the proof table in formal/run.sh
 TEST_WALL    ?= 1800
 # Exit status of timeout when the limit is reached
 WALL_EXIT    := 124
 
+# $(call slots_take,N) COMMANDS; $(slots_give): COMMANDS run with N slots of
+# make's job server held in all. The job gives its own slot back and takes N
+# under a lock on the job server, so a waiting job holds none and no two
+# waiting jobs hold part each. Without a job server they run as they are.
+slots_take = fifo=$$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<< "$${MAKEFLAGS-}"); held=; \
+  if [[ -p "$$fifo" ]] && (( $(1) > 1 )); then exec {js}<>"$$fifo"; printf + >&$$js; flock $$js; \
+    while (( $${\#held} < $(1) )); do read -r -N 1 -u $$js token && held+=$$token; done; flock -u $$js; fi
+slots_give = if [[ -n "$$held" ]]; then printf %s "$${held:1}" >&$$js; exec {js}>&-; fi
+
+# $(call test_stim,NAME,GENERATOR,DIR): DIR/test.stim from dv/tests/cases, or
+# written by GENERATOR, whose messages go to DIR/stim.log
+test_stim = if [[ -f dv/tests/cases/$(1).stim ]]; then cp dv/tests/cases/$(1).stim $(3)/test.stim; \
+            else $(PYTHON) $(2) $(1) --out $(3)/test.stim > $(3)/stim.log 2>&1; fi
+
+test-summary: $(CI_TEST_RESULTS)
+	@scripts/summary.sh test $(KNOWN_FAIL) $(CI_TEST_RESULTS)
+
 test:
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
-	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(TOP_RESULTS) $(UNIT_RESULTS) $(FDW_TEST_RESULTS) || true
-	@scripts/summary.sh test $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS) $(FDW_TEST_RESULTS)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) test-summary
 
 # A result file holds PASS or FAIL and the reason, and is always written.
 $(BUILD)/test/unit_%.result:
 	@mkdir -p $(BUILD)/test/unit_$*
-	@status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),,$(BUILD)/test/unit_$*/sim.log) || status=$$?; \
+	@status=0; $(call slots_take,$(SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),,$(BUILD)/test/unit_$*/sim.log) || status=$$?; $(slots_give); \
 	 if (( status == 0 )); then scripts/verdict.sh $* $(BUILD)/test/unit_$*/sim.log > $@; \
 	 elif (( status == $(WALL_EXIT) )); then echo "FAIL $* wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $(BUILD)/test/unit_$*/sim.log; then \
@@ -112,11 +152,9 @@ $(BUILD)/test/unit_%.result:
 	@cat $@
 
 $(BUILD)/test/top_%.result:
-	@d=$(BUILD)/test/top_$*; mkdir -p $$d; \
-	 if [[ -f dv/tests/cases/$*.stim ]]; then cp dv/tests/cases/$*.stim $$d/test.stim; \
-	 else $(PYTHON) dv/model/cpr_stim.py $* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
+	@d=$(BUILD)/test/top_$*; mkdir -p $$d; $(call test_stim,$*,dv/model/cpr_stim.py,$$d); \
 	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL $* no stimulus (see $$d/stim.log)" > $@; exit 0; fi; \
-	 status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,dv/tb/tb.f,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,cpr_top) || status=$$?; \
+	 status=0; $(call slots_take,$(SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,dv/tb/tb.f,tb_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,cpr_top) || status=$$?; $(slots_give); \
 	 if (( status == $(WALL_EXIT) )); then echo "FAIL $* wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif (( status != 0 )) && grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL $* build error (see $$d/sim.log)" > $@; \
 	 elif (( status != 0 )); then echo "FAIL $* simulator exit (see $$d/sim.log)" > $@; \
@@ -127,26 +165,87 @@ $(BUILD)/test/top_%.result:
 # -----------------------------------------------------------------------------
 # Coverage: line and branch coverage from Verilator runs of the tests
 # -----------------------------------------------------------------------------
+# One build a testbench and one run a test, each a make target, then a report
+COV      := $(BUILD)/coverage
+COV_RUNS := $(foreach t,$(UNIT_TESTS),$(COV)/unit_$(t)/coverage.dat) \
+            $(foreach t,$(TOP_ORDER),$(COV)/top_$(t)/coverage.dat)
+# The builds, longest first as measured in make ci
+COV_BUILDS := $(COV)/unit_stream/sim $(COV)/unit_remap_ctrl/sim $(COV)/top/sim $(COV)/unit_buffer/sim
+CI_DIRS  += $(COV)
+# Every coverage report, with the engine's of fdw.mk
+COVERAGE_REPORTS = coverage-report $(FDW_COVERAGE_TARGETS) $(DD_COVERAGE_TARGETS)
+.PRECIOUS: $(COV)/unit_%/sim
+
+$(COV)/unit_%/sim:
+	@scripts/coverage.sh build $(@D) dv/unit/$*/tb.f tb_$*
+$(COV)/top/sim:
+	@scripts/coverage.sh build $(@D) dv/tb/tb.f tb_top
+$(COV)/unit_%/coverage.dat: $(COV)/unit_%/sim
+	@COVERAGE_WALL=$(TEST_WALL) SEED=$(SEED) scripts/coverage.sh run $(@D) $<
+$(COV)/top_%/coverage.dat: $(COV)/top/sim
+	@mkdir -p $(@D); $(call test_stim,$*,dv/model/cpr_stim.py,$(@D)); \
+	 COVERAGE_WALL=$(TEST_WALL) SEED=$(SEED) scripts/coverage.sh run $(@D) $< +stim=test.stim +log=observed.log
+
+coverage-report: $(COV_RUNS)
+	@scripts/coverage.sh report $(COV) $(COV_RUNS)
+
 coverage:
-	@mkdir -p $(BUILD)/coverage
-	JOBS=$(JOBS) scripts/coverage.sh $(BUILD)/coverage
-	@$(MAKE) --no-print-directory $(FDW_COVERAGE_TARGETS)
+	@rm -rf $(COV) $(FDW_COV) $(DD_COV)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(COVERAGE_REPORTS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs at the small size
 # -----------------------------------------------------------------------------
+# One make target a proof of the table in formal/run.sh. FORMAL_ONLY, a
+# pattern of names, runs only those, and FORMAL_JOBS proofs run at a time in
+# a call of make formal on its own.
 FORMAL_JOBS ?= $(JOBS)
+FORMAL_ONLY ?=
+export FORMAL_TABLE = $(PROOF_TABLE)
+formal_names    = $(shell FORMAL_SET=$(1) FORMAL_ONLY='$(FORMAL_ONLY)' FORMAL_TABLE='$(PROOF_TABLE)' formal/run.sh --list)
+FORMAL_RESULTS := $(foreach p,$(call formal_names,ci),$(BUILD)/formal/$(p).result)
+CI_DIRS        += $(BUILD)/formal
+
+$(BUILD)/formal/%.result:
+	@formal/run.sh --one $* $(@D)
+$(BUILD)/formal_release/%.result:
+	@formal/run.sh --one $* $(@D)
+
+formal-summary: $(FORMAL_RESULTS)
+	@FORMAL_SET=ci FORMAL_ONLY='$(FORMAL_ONLY)' formal/run.sh --summary $(BUILD)/formal
 
 formal:
-	@mkdir -p $(BUILD)/formal
-	FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD)/formal
+	@rm -rf $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-summary
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults applied to copies of the RTL
 # -----------------------------------------------------------------------------
+# One make target a row of the table whose unit is enabled. A row runs its
+# test in a copy of the repository, and MUTANT_WALL stops the whole row.
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_WALL    ?= 900
+MUTANT_RESULTS := $(foreach m,$(shell $(PYTHON) scripts/mutants.py list --table $(MUTANT_TABLE)),$(BUILD)/mutants/$(m).result)
+CI_DIRS        += $(BUILD)/mutants
+
+$(BUILD)/mutants/%.result:
+	@$(call slots_take,$(SIM_SLOTS)); $(PYTHON) scripts/mutants.py one --id $* --table $(MUTANT_TABLE) \
+	   --build $(@D) --timeout $(MUTANT_WALL) --test-wall $(TEST_WALL); $(slots_give)
+
+mutants-summary: $(MUTANT_RESULTS)
+	@$(PYTHON) scripts/mutants.py report --table $(MUTANT_TABLE) --build $(BUILD)/mutants
+
 mutants:
-	@mkdir -p $(BUILD)/mutants
-	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+	@rm -rf $(BUILD)/mutants
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) mutants-summary
+
+# The checks of make ci in the order that their units of work start. Before
+# them start the longest units, longest first as measured in make ci: the
+# Verilator builds, on which the coverage runs wait, the proofs, longest first
+# in the table, and the coverage runs of the longest tests.
+CI_CHECKS := test-summary lint elab coverage-report $(CI_CHECKS) formal-summary mutants-summary
+CI_FIRST  := $(COV_BUILDS) $(CI_FIRST) $(FORMAL_RESULTS) \
+             $(foreach t,$(LONG_TESTS),$(COV)/top_$(t)/coverage.dat)
 
 # -----------------------------------------------------------------------------
 # Release runs: full-length tests and proofs outside CI
@@ -155,14 +254,14 @@ mutants:
 # forms of the same scenarios, and the longest proofs run only here.
 RELEASE_TESTS   := $(shell sed -e 's/#.*//' dv/tests/release_tests.txt 2>/dev/null | xargs)
 RELEASE_RESULTS := $(foreach t,$(RELEASE_TESTS),$(BUILD)/test/$(t).result)
+RELEASE_PROOFS   = $(foreach p,$(call formal_names,release),$(BUILD)/formal_release/$(p).result)
 
 release: TEST_WALL = 5400
 release:
-	@mkdir -p $(BUILD)/test $(BUILD)/formal_release
-	@rm -f $(RELEASE_RESULTS)
-	@$(MAKE) --no-print-directory -k $(SUB_JOBS) TEST_WALL=$(TEST_WALL) $(RELEASE_RESULTS) || true
+	@mkdir -p $(BUILD)/test && rm -f $(RELEASE_RESULTS) && rm -rf $(BUILD)/formal_release
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) TEST_WALL=$(TEST_WALL) $(RELEASE_RESULTS) $(RELEASE_PROOFS) || true
 	@status=0; scripts/summary.sh release $(KNOWN_FAIL) $(RELEASE_RESULTS) || status=1; \
-	 FORMAL_SET=release FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD)/formal_release || status=1; exit $$status
+	 FORMAL_SET=release FORMAL_ONLY='$(FORMAL_ONLY)' formal/run.sh --summary $(BUILD)/formal_release || status=1; exit $$status
 
 # Run one test by name, for example make one TEST=unit_buffer
 one:

@@ -35,9 +35,12 @@ FDW_TEST_RESULTS := $(foreach t,$(FDW_TESTS),$(BUILD)/test/$(t).result) \
 FDW_KNOWN_FAIL   := dv/tests/known_failures.txt
 FDW_LINT_TARGETS := fdw-lint
 FDW_ELAB_TARGETS := fdw-elab
-FDW_COVERAGE_TARGETS := fdw-coverage
+FDW_COVERAGE_TARGETS := fdw-coverage-report
+# The engine's share of make ci, by the hook described in the Makefile
+CI_TEST_RESULTS  += $(FDW_TEST_RESULTS)
+CI_CHECKS        += fdw-coverage-report
 
-.PHONY: fdw-lint fdw-elab fdw-test fdw-coverage
+.PHONY: fdw-lint fdw-elab fdw-test fdw-coverage fdw-coverage-report
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on the engine, with its checkers and with macros
@@ -85,7 +88,7 @@ $(BUILD)/test/fdw_%.result:
 	 if [[ -f dv/tests/cases/fdw_$*.stim ]]; then cp dv/tests/cases/fdw_$*.stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_fdw_stim.py fdw_$* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
 	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL fdw_$* no stimulus (see $$d/stim.log)" > $@; exit 0; fi; \
-	 status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(FDW_TB_F),tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(FDW_TOP)) || status=$$?; \
+	 status=0; $(call slots_take,$(SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(FDW_TB_F),tb_fdw_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(FDW_TOP)) || status=$$?; $(slots_give); \
 	 if (( status == $(WALL_EXIT) )); then echo "FAIL fdw_$* wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif (( status != 0 )) && grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL fdw_$* build error (see $$d/sim.log)" > $@; \
 	 elif (( status != 0 )); then echo "FAIL fdw_$* simulator exit (see $$d/sim.log)" > $@; \
@@ -106,10 +109,10 @@ $(BUILD)/test/fdw_accuracy.result:
 $(BUILD)/test/unit_fdw_weight.result:
 	@d=$(BUILD)/test/unit_fdw_weight; mkdir -p $$d; \
 	 if ! $(PYTHON) dv/model/cpr_fdw_vectors.py --out $$d/vectors.txt > $$d/vectors.log 2>&1; then \
-	   echo "FAIL fdw_weight no vectors (see $$d/vectors.log)" > $@; \
-	 elif timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_weight/tb.f,tb_fdw_weight,$(SEED),+vectors=$$d/vectors.txt,$$d/sim.log); then \
-	   scripts/verdict.sh fdw_weight $$d/sim.log > $@; \
-	 elif (( $$? == $(WALL_EXIT) )); then echo "FAIL fdw_weight wall-clock limit of $(TEST_WALL) s reached" > $@; \
+	   echo "FAIL fdw_weight no vectors (see $$d/vectors.log)" > $@; exit 0; fi; \
+	 status=0; $(call slots_take,$(SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_weight/tb.f,tb_fdw_weight,$(SEED),+vectors=$$d/vectors.txt,$$d/sim.log) || status=$$?; $(slots_give); \
+	 if (( status == 0 )); then scripts/verdict.sh fdw_weight $$d/sim.log > $@; \
+	 elif (( status == $(WALL_EXIT) )); then echo "FAIL fdw_weight wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
 	   echo "FAIL fdw_weight build error (see $$d/sim.log)" > $@; \
 	 else echo "FAIL fdw_weight simulator exit (see $$d/sim.log)" > $@; fi
@@ -119,9 +122,9 @@ $(BUILD)/test/unit_fdw_weight.result:
 # seeds inside the testbench
 $(BUILD)/test/unit_fdw_tables.result:
 	@d=$(BUILD)/test/unit_fdw_tables; mkdir -p $$d; \
-	 if timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_tables/tb.f,tb_fdw_tables,$(SEED),,$$d/sim.log); then \
-	   scripts/verdict.sh fdw_tables $$d/sim.log > $@; \
-	 elif (( $$? == $(WALL_EXIT) )); then echo "FAIL fdw_tables wall-clock limit of $(TEST_WALL) s reached" > $@; \
+	 status=0; $(call slots_take,$(SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run,dv/unit/fdw_tables/tb.f,tb_fdw_tables,$(SEED),,$$d/sim.log) || status=$$?; $(slots_give); \
+	 if (( status == 0 )); then scripts/verdict.sh fdw_tables $$d/sim.log > $@; \
+	 elif (( status == $(WALL_EXIT) )); then echo "FAIL fdw_tables wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then \
 	   echo "FAIL fdw_tables build error (see $$d/sim.log)" > $@; \
 	 elif grep -qE '^fdw_tables: [0-9]+ passed, [1-9]' $$d/sim.log; then \
@@ -132,9 +135,36 @@ $(BUILD)/test/unit_fdw_tables.result:
 # -----------------------------------------------------------------------------
 # Coverage: line and branch coverage of the engine from Verilator runs
 # -----------------------------------------------------------------------------
+# One build a testbench and one run a test, each a make target of the job
+# server, then the report. The bound checkers are left out of these builds.
+# Verilator evaluates $past at the first clock tick before any reset edge,
+# where a_reset_empty of the FIFO checker fails, and the checkers run in every
+# make fdw-test run.
+FDW_COV      := $(BUILD)/fdw_coverage
+FDW_COV_RUNS := $(FDW_COV)/unit_fdw_weight/coverage.dat $(foreach t,$(FDW_TESTS),$(FDW_COV)/$(t)/coverage.dat)
+CI_DIRS      += $(FDW_COV)
+CI_FIRST     += $(FDW_COV)/top/sim $(FDW_COV)/unit_fdw_weight/sim
+fdw_no_checkers = mkdir -p $(FDW_COV) && sed '/^-f rtl\/check\//d' $(1) > $(2)
+
+$(FDW_COV)/unit_fdw_weight/sim:
+	@$(call fdw_no_checkers,dv/unit/fdw_weight/tb.f,$(FDW_COV)/fdw_weight.f); \
+	 scripts/coverage.sh build $(@D) $(FDW_COV)/fdw_weight.f tb_fdw_weight
+$(FDW_COV)/top/sim:
+	@$(call fdw_no_checkers,$(FDW_TB_F),$(FDW_COV)/fdw_tb.f); \
+	 scripts/coverage.sh build $(@D) $(FDW_COV)/fdw_tb.f tb_fdw_top
+$(FDW_COV)/unit_fdw_weight/coverage.dat: $(FDW_COV)/unit_fdw_weight/sim
+	@$(PYTHON) dv/model/cpr_fdw_vectors.py --out $(@D)/vectors.txt > $(@D)/vectors.log 2>&1; \
+	 COVERAGE_WALL=$(TEST_WALL) SEED=$(SEED) scripts/coverage.sh run $(@D) $< +vectors=vectors.txt
+$(FDW_COV)/fdw_%/coverage.dat: $(FDW_COV)/top/sim
+	@mkdir -p $(@D); $(call test_stim,fdw_$*,dv/model/cpr_fdw_stim.py,$(@D)); \
+	 COVERAGE_WALL=$(TEST_WALL) SEED=$(SEED) scripts/coverage.sh run $(@D) $< +stim=test.stim +log=observed.log
+
+fdw-coverage-report: $(FDW_COV_RUNS)
+	@PYTHON=$(PYTHON) scripts/fdw_coverage.sh $(FDW_COV) $(FDW_COV_RUNS)
+
 fdw-coverage:
-	@mkdir -p $(BUILD)/fdw_coverage
-	JOBS=$(JOBS) SEED=$(SEED) PYTHON=$(PYTHON) scripts/fdw_coverage.sh $(BUILD)/fdw_coverage
+	@rm -rf $(FDW_COV)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) fdw-coverage-report
 
 # -----------------------------------------------------------------------------
 # Synthesis of the engine at the slow corner, figures per unit

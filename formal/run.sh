@@ -1,20 +1,16 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : run every formal proof and report one line each
+# run.sh : formal proofs, one at a time, as make targets
 # =============================================================================
+# run.sh --list             names of the proofs of FORMAL_SET (ci by default)
+#                           that match the pattern FORMAL_ONLY, longest first
+# run.sh --one NAME DIR     one proof of the table, its line to DIR/NAME.result
+# run.sh --summary DIR      the line of each proof of the set, and the count
+# make formal, make release and make ci run one make target per proof.
 
 set -u
 
-if [[ $# -ne 1 ]]; then
-  echo "usage: $0 BUILD_DIR" >&2
-  exit 2
-fi
-
 here=$(cd "$(dirname "$0")" && pwd)
-mkdir -p "$1" || exit 2
-build=$(cd "$1" && pwd)
-jobs=${FORMAL_JOBS:-3}
-# A pattern of proof names runs only those, for a run by hand
 only=${FORMAL_ONLY:-}
 set_name=${FORMAL_SET:-ci}
 
@@ -28,56 +24,41 @@ set_name=${FORMAL_SET:-ci}
 # release runs before each release and make ci leaves out.
 proofs=(
   "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22          5400  release"
-  "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2    900  ci"
+  "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2   1700  ci"
+  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20          1600  ci"
   "core_slots        core        core.sby        slots              abc-bmc3         bmc-18          2400  release"
-  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20          2400  ci"
-  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21           900  ci"
-  "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21           600  ci"
-  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27           900  ci"
-  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20           900  ci"
-  "fdw_stream        fdw         fdw.sby         stream             abc-bmc3         bmc-24           600  ci"
+  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21          1300  ci"
+  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20          1300  ci"
+  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27          1100  ci"
+  "fdw_stream        fdw         fdw.sby         stream             abc-bmc3         bmc-24          1100  ci"
   "core_move_reach   core_epoch  core_epoch.sby  reach_move_header  abc-bmc3         reach-22         600  release"
-  "core_order        core        core.sby        order              abc-bmc3         bmc-27           600  ci"
-  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27         600  ci"
-  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15         600  ci"
-  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27         600  ci"
-  "core_reach        core        core.sby        reach              abc-bmc3         reach-20         600  ci"
-  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20         600  ci"
-  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10           600  ci"
+  "core_order        core        core.sby        order              abc-bmc3         bmc-27           800  ci"
+  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15         700  ci"
+  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27         500  ci"
+  "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21           300  ci"
+  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27         300  ci"
+  "core_reach        core        core.sby        reach              abc-bmc3         reach-20         300  ci"
   "fdw_progress      fdw         fdw.sby         progress           abc-bmc3         bmc-24           300  ci"
-  "fdw_drop_reach    fdw         fdw.sby         reach_drop         abc-bmc3         reach-24         300  ci"
-  "fdw_span_reach    fdw         fdw.sby         reach_span         abc-bmc3         reach-21         300  ci"
-  "fdw_latency_reach fdw         fdw.sby         reach_latency      abc-bmc3         reach-24         300  ci"
-  "fdw_retire_reach  fdw         fdw.sby         reach_retire       abc-bmc3         reach-21         300  ci"
-  "fdw_stall_reach   fdw         fdw.sby         reach_stall        abc-bmc3         reach-21         300  ci"
-  "fdw_done_reach    fdw         fdw.sby         reach_done         abc-bmc3         reach-24         300  ci"
-  "fdw_stop_reach    fdw         fdw.sby         reach_stop         abc-bmc3         reach-24         300  ci"
+  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10           300  ci"
+  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20         300  ci"
+  "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20         300  ci"
   "fdw_held_reach    fdw         fdw.sby         reach_held         abc-bmc3         reach-21         300  ci"
   "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2    300  ci"
-  "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20         300  ci"
+  "fdw_latency_reach fdw         fdw.sby         reach_latency      abc-bmc3         reach-24         300  ci"
+  "fdw_stop_reach    fdw         fdw.sby         reach_stop         abc-bmc3         reach-24         300  ci"
+  "fdw_drop_reach    fdw         fdw.sby         reach_drop         abc-bmc3         reach-24         300  ci"
+  "fdw_span_reach    fdw         fdw.sby         reach_span         abc-bmc3         reach-21         300  ci"
+  "fdw_stall_reach   fdw         fdw.sby         reach_stall        abc-bmc3         reach-21         300  ci"
+  "fdw_retire_reach  fdw         fdw.sby         reach_retire       abc-bmc3         reach-21         300  ci"
+  "fdw_done_reach    fdw         fdw.sby         reach_done         abc-bmc3         reach-24         300  ci"
 )
 
-in_set=()
-for entry in "${proofs[@]}"; do
-  [[ ${entry##* } == "$set_name" ]] && in_set+=("${entry% *}")
+# Rows that a make include adds to PROOF_TABLE of the Makefile, each ended by ';'
+IFS=';' read -ra rows <<< "${FORMAL_TABLE:-}"
+for row in "${rows[@]}"; do
+  read -ra fields <<< "$row"
+  [[ ${#fields[@]} -gt 0 ]] && proofs+=("${fields[*]}")
 done
-if [[ ${#in_set[@]} -eq 0 ]]; then
-  echo "ERROR no proof in the set $set_name"
-  exit 1
-fi
-proofs=("${in_set[@]}")
-
-if [[ -n $only ]]; then
-  selected=()
-  for entry in "${proofs[@]}"; do
-    [[ ${entry%% *} =~ $only ]] && selected+=("$entry")
-  done
-  if [[ ${#selected[@]} -eq 0 ]]; then
-    echo "ERROR no proof matches $only"
-    exit 1
-  fi
-  proofs=("${selected[@]}")
-fi
 
 # Proofs expected to fail, one per line: name and reason
 known_file="$here/known_failures.txt"
@@ -88,14 +69,6 @@ known_reason() {
     "$known_file"
 }
 
-for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do
-  if ! command -v "$tool" > /dev/null; then
-    echo "ERROR $tool not found"
-    echo "formal: 0 passed, ${#proofs[@]} failed"
-    exit 1
-  fi
-done
-
 # -----------------------------------------------------------------------------
 # One proof
 # -----------------------------------------------------------------------------
@@ -103,6 +76,12 @@ run_one() {
   local name=$1 folder=$2 file=$3 task=$4 engine=$5 depth=$6 limit=$7
   local work="$build/$name"
   local start end verdict status note=""
+  for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do
+    if ! command -v "$tool" > /dev/null; then
+      echo "ERROR $name $tool not found" > "$build/$name.result"
+      return
+    fi
+  done
 
   rm -rf "$work"
   start=$(date +%s)
@@ -139,47 +118,63 @@ run_one() {
     "$((end - start))" "$note" > "$build/$name.result"
 }
 
-# -----------------------------------------------------------------------------
-# All proofs, a few at a time
-# -----------------------------------------------------------------------------
-rm -f "$build"/*.result
-running=0
+# Proofs of the set that match FORMAL_ONLY
+names=()
 for entry in "${proofs[@]}"; do
-  # shellcheck disable=SC2086
-  run_one $entry &
-  running=$((running + 1))
-  if [[ $running -ge $jobs ]]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
-
-passed=0
-failed=0
-known=0
-for entry in "${proofs[@]}"; do
-  name=${entry%% *}
-  if [[ ! -s "$build/$name.result" ]]; then
-    echo "ERROR $name no result"
-    failed=$((failed + 1))
-    continue
-  fi
-  line=$(cat "$build/$name.result")
-  if [[ ${line%% *} == PASS ]]; then
-    echo "$line"
-    passed=$((passed + 1))
-  elif reason=$(known_reason "$name"); then
-    echo "$line (known failure: $reason)"
-    known=$((known + 1))
-  else
-    echo "$line"
-    failed=$((failed + 1))
-  fi
+  read -r name _ <<< "$entry"
+  [[ ${entry##* } == "$set_name" && $name =~ $only ]] && names+=("$name")
 done
 
-if [[ $known -gt 0 ]]; then
-  echo "formal: $known known failure(s), listed in formal/known_failures.txt"
-fi
-echo "formal: $passed passed, $failed failed"
-[[ $failed -eq 0 ]]
+case "${1:-}" in
+  --list)
+    printf '%s\n' "${names[@]}"
+    ;;
+  --one)
+    [[ $# -eq 3 ]] || { echo "usage: $0 --one NAME DIR" >&2; exit 2; }
+    mkdir -p "$3" || exit 2
+    build=$(cd "$3" && pwd)
+    for entry in "${proofs[@]}"; do
+      # shellcheck disable=SC2086
+      [[ ${entry%% *} == "$2" ]] && { run_one ${entry% *}; exit 0; }
+    done
+    echo "ERROR $2 is no proof of formal/run.sh" > "$build/$2.result"
+    ;;
+  --summary)
+    [[ $# -eq 2 ]] || { echo "usage: $0 --summary DIR" >&2; exit 2; }
+    if [[ ${#names[@]} -eq 0 ]]; then
+      echo "formal: no proof in the set $set_name matches '$only'"
+      echo "formal: 0 passed, 1 failed"
+      exit 1
+    fi
+    passed=0
+    failed=0
+    known=0
+    for name in "${names[@]}"; do
+      if [[ ! -s "$2/$name.result" ]]; then
+        echo "ERROR $name no result"
+        failed=$((failed + 1))
+        continue
+      fi
+      line=$(cat "$2/$name.result")
+      if [[ ${line%% *} == PASS ]]; then
+        echo "$line"
+        passed=$((passed + 1))
+      elif reason=$(known_reason "$name"); then
+        echo "$line (known failure: $reason)"
+        known=$((known + 1))
+      else
+        echo "$line"
+        failed=$((failed + 1))
+      fi
+    done
+    if [[ $known -gt 0 ]]; then
+      echo "formal: $known known failure(s), listed in formal/known_failures.txt"
+    fi
+    echo "formal: $passed passed, $failed failed"
+    [[ $failed -eq 0 ]]
+    ;;
+  *)
+    echo "usage: $0 --list | --one NAME DIR | --summary DIR" >&2
+    exit 2
+    ;;
+esac

@@ -1,65 +1,79 @@
 #!/usr/bin/env bash
 # =============================================================================
-# coverage.sh : line and branch coverage of the RTL in Verilator
+# coverage.sh : line and branch coverage in Verilator, one step at a time
 # =============================================================================
-# Usage: coverage.sh BUILD_DIR
+# Usage: coverage.sh build DIR FILELIST TOP   Verilator build of TOP into DIR/sim
+#        coverage.sh run DIR BINARY [ARG...]  one run in DIR, its data DIR/coverage.dat
+#        coverage.sh report DIR DATA...       the router's RTL in the merged data
+# make coverage and make ci run each build and each run as one make target on
+# make's job server. A build compiles on one processor (-j 1), and a run uses
+# one. A failed step prints one line and leaves no data, which the report
+# counts as a failure.
 set -euo pipefail
-build=$(realpath -m "$1")
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
+mode=${1:-}
+build=$(realpath -m "${2:-}")
 mkdir -p "$build"
 
 goal=${COVERAGE_GOAL:-90}
-jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
+# Wall-clock limit of one run, TEST_WALL of the Makefile
+wall=${COVERAGE_WALL:-1800}
 verilator_flags=(--binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
-                 -O2 --x-assign unique --x-initial unique -j "$jobs")
+                 -O2 --x-assign unique --x-initial unique -j 1)
+
+case "$mode" in
+  build)
+    verilator "${verilator_flags[@]}" -f "$3" --top-module "$4" -Mdir "$build" -o sim \
+      > "$build.build.log" 2>&1 || echo "coverage: build of $4 failed, see $build.build.log"
+    exit 0
+    ;;
+  run)
+    binary=$(realpath -m "$3")
+    shift 3
+    status=0
+    (cd "$build" && timeout --kill-after=30 "$wall" "$binary" "$@" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 > run.log 2>&1) || status=$?
+    echo "$status" > "$build/run.status"
+    if (( status == 124 )); then
+      echo "coverage: $(basename "$build") wall-clock limit of $wall s reached"
+    elif (( status != 0 )); then
+      echo "coverage: $(basename "$build") failed, see $build/run.log"
+    fi
+    exit 0
+    ;;
+  report) shift 2 ;;
+  *)
+    echo "usage: $0 build DIR FILELIST TOP | run DIR BINARY [ARG...] | report DIR DATA..." >&2
+    exit 2
+    ;;
+esac
+
+# Merge and measure the RTL only (checkers and testbenches excluded). A run
+# without data counts as a failure.
 runs=()
-
-# Unit testbenches
-for unit in buffer stream remap_ctrl; do
-  obj="$build/unit_$unit"
-  verilator "${verilator_flags[@]}" -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
-    -Mdir "$obj" > "$build/unit_$unit.build.log" 2>&1
-  (cd "$obj" && "./Vtb_$unit" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    > "$build/unit_$unit.run.log" 2>&1) || echo "coverage: unit $unit failed, see $build/unit_$unit.run.log"
-  runs+=("$obj/coverage.dat")
-done
-
-# Top-level testbench, one build for every stimulus
-obj="$build/top"
-verilator "${verilator_flags[@]}" -f dv/tb/tb.f --top-module tb_top -Mdir "$obj" \
-  > "$build/top.build.log" 2>&1
-run_top() {
-  local name=$1
-  local dir="$build/top_$name"
-  mkdir -p "$dir"
-  if [[ -f "dv/tests/cases/$name.stim" ]]; then
-    cp "dv/tests/cases/$name.stim" "$dir/test.stim"
+missing=0
+for run in "$@"; do
+  if [[ -f "$run" ]]; then
+    runs+=("$run")
   else
-    python3 dv/model/cpr_stim.py "$name" --out "$dir/test.stim" > "$dir/stim.log" 2>&1
+    echo "coverage: no data in $run"
+    missing=$((missing + 1))
   fi
-  (cd "$dir" && "$obj/Vtb_top" +stim=test.stim +log=observed.log +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 > run.log 2>&1) || echo "coverage: top $name failed, see $dir/run.log"
-}
-for name in $(sed -e 's/#.*//' dv/tests/top_tests.txt | xargs); do
-  run_top "$name" &
-  while (( $(jobs -rp | wc -l) >= jobs )); do
-    wait -n
-  done
-  runs+=("$build/top_$name/coverage.dat")
 done
-wait
-
-# Merge and measure the RTL only (checkers and testbenches excluded)
-verilator_coverage --write "$build/merged.dat" "${runs[@]}" > /dev/null
-verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" > /dev/null
-verilator_coverage --annotate "$build/annotated" "$build/merged.dat" > /dev/null
-python3 - "$build/merged.info" "$goal" << 'EOF'
+if (( ${#runs[@]} > 0 )); then
+  verilator_coverage --write "$build/merged.dat" "${runs[@]}" > /dev/null
+  verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" > /dev/null
+  verilator_coverage --annotate "$build/annotated" "$build/merged.dat" > /dev/null
+else
+  : > "$build/merged.info"
+fi
+python3 - "$build/merged.info" "$goal" "$missing" << 'EOF'
 import re
 import sys
 
-info, goal = sys.argv[1], float(sys.argv[2])
+info, goal, missing = sys.argv[1], float(sys.argv[2]), int(sys.argv[3])
 lines_hit = lines_all = branches_hit = branches_all = 0
 per_file = {}
 current = None
@@ -90,13 +104,14 @@ for path, (lh, la, bh, ba) in sorted(per_file.items()):
     print(f"{path.split('rtl/')[-1]:32s} lines {lh:5d}/{la:5d}  branches {bh:5d}/{ba:5d}")
 if lines_all == 0:
     print("coverage: no RTL lines in the coverage data")
-    print("coverage: 0 passed, 1 failed")
+    print(f"coverage: 0 passed, {1 + missing} failed")
     sys.exit(1)
 line_pct = 100.0 * lines_hit / lines_all
 branch_pct = 100.0 * branches_hit / branches_all if branches_all else 0.0
 print(f"coverage: lines {line_pct:.1f}% ({lines_hit}/{lines_all}), "
       f"branches {branch_pct:.1f}% ({branches_hit}/{branches_all}), goal {goal:.0f}%")
 failed = (line_pct < goal) + (branches_all == 0 or branch_pct < goal)
-print(f"coverage: {2 - failed} passed, {failed} failed")
+print(f"coverage: {2 - failed} passed, {failed + missing} failed")
+failed += missing
 sys.exit(1 if failed else 0)
 EOF

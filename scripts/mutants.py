@@ -9,19 +9,21 @@ shuf draws from each pool with a fixed random source, and each drawn line
 gets the first operator of OPERATORS that applies to it. Rows are appended,
 never rewritten.
 
-run: each row whose unit is enabled is applied to a copy of the repository
-and its test is run there. A row is killed when the test fails by a check
-(assertion, comparison or the testbench's cycle watchdog); a build error or
-a wall-clock time-out is no kill.
+list, one, report: make runs one target per row whose unit is enabled. list
+prints their ids, one applies row ID to a copy of the repository, runs its
+test there and writes BUILD/ID.result, and report reads the results. A row
+is killed when the test fails by a check (assertion, comparison or the
+testbench's cycle watchdog); a build error or a wall-clock time-out is no
+kill.
 """
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
@@ -219,30 +221,39 @@ def apply_row(row, tree):
 def run_row(row, args):
     tree = os.path.join(args.build, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", "build_*", ".git"))
+    # The copy leaves out builds, the build folder of the mutants among them
+    top = os.path.relpath(args.build, ROOT).split(os.sep)[0]
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", "build_*", ".git", top))
     if not apply_row(row, tree):
         return "gone", "line has changed, row must leave the table"
     result = os.path.join("build", "test", row["test"] + ".result")
+    # The copy runs its own make, free of the calling make's variables and job
+    # server, in a session of its own so that a time-out ends all of it
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    command = ["make", "--no-print-directory", "BUILD=build", result]
+    if args.test_wall:
+        command.insert(2, f"TEST_WALL={args.test_wall}")
+    process = subprocess.Popen(command, cwd=tree, env=environment, start_new_session=True,
+                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     try:
-        # The copy runs its own make, free of the calling make's variables
-        environment = {key: value for key, value in os.environ.items()
-                       if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-        subprocess.run(["make", "--no-print-directory", "BUILD=build", result], cwd=tree,
-                       capture_output=True, text=True, timeout=args.timeout, env=environment)
+        process.wait(timeout=args.timeout)
         verdict = open(os.path.join(tree, result)).read().strip()
     except subprocess.TimeoutExpired:
-        verdict = "TIMEOUT wall clock"
+        os.killpg(process.pid, 9)
+        process.wait()
+        verdict = f"TIMEOUT wall-clock limit of {args.timeout} s reached"
     except FileNotFoundError:
         verdict = "NORESULT"
     if verdict.startswith("FAIL") and "build error" not in verdict \
-            and "no stimulus" not in verdict:
+            and "no stimulus" not in verdict and "wall-clock limit" not in verdict:
         return "killed", verdict
     if verdict.startswith("PASS"):
         return "survived", verdict
     return "error", verdict
 
 
-def run(args):
+def enabled_rows(args):
     rows = read_table(args.table)
     enabled = set()
     with open(args.enabled) as handle:
@@ -250,16 +261,34 @@ def run(args):
             text = text.split("#")[0].strip()
             if text:
                 enabled.add(text)
-    chosen = [row for row in rows if row["unit"] in enabled]
+    return rows, [row for row in rows if row["unit"] in enabled]
+
+
+def one(args):
+    rows = [row for row in read_table(args.table) if row["id"] == args.id]
+    start = time.time()
+    status, verdict = run_row(rows[0], args) if rows else ("error", "no such row")
+    # First line: status and verdict; second line: seconds taken
+    with open(os.path.join(args.build, args.id + ".result"), "w") as handle:
+        handle.write(f"{status}\t{verdict.splitlines()[0] if verdict else ''}\n"
+                     f"{time.time() - start:.0f}\n")
+    return 0
+
+
+def report(args):
+    rows, chosen = enabled_rows(args)
     for row in rows:
-        if row["unit"] not in enabled:
+        if row not in chosen:
             print(f"{row['id']} {row['unit']}: unit not enabled")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args), chosen))
     waived = read_waivers(args.waivers)
     equivalent = read_waivers(args.equivalent)
     killed = survived = errors = excused = proved = 0
-    for row, (status, verdict) in zip(chosen, outcomes):
+    for row in chosen:
+        try:
+            with open(os.path.join(args.build, row["id"] + ".result")) as handle:
+                status, _, verdict = handle.readline().rstrip("\n").partition("\t")
+        except FileNotFoundError:
+            status, verdict = "error", "no result"
         if status == "killed":
             killed += 1
         elif status == "survived" and row["id"] in equivalent:
@@ -273,7 +302,7 @@ def run(args):
             status = "SURVIVED"
         else:
             errors += 1
-            status = "no kill (" + verdict.split("\n")[0] + ")"
+            status = "no kill (" + verdict + ")"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {status}")
     print(f"mutants: {killed} killed, {survived} survived, {proved} proved equivalent, "
           f"{excused} waived, {errors} not killed by a check")
@@ -325,17 +354,18 @@ def renumber(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run", "renumber"])
+    parser.add_argument("action", choices=["draw", "renumber", "list", "one", "report"])
     parser.add_argument("--table", required=True)
-    parser.add_argument("--build", required=True)
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--id", help="row that one runs")
     parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", default="", help="comma-separated units to draw from")
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one row")
+    parser.add_argument("--test-wall", type=int, help="TEST_WALL of the make in the copy")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     if args.action == "draw":
@@ -343,7 +373,11 @@ def main():
         return 0
     if args.action == "renumber":
         return renumber(args)
-    return run(args)
+    if args.action == "list":
+        print("\n".join(row["id"] for row in enabled_rows(args)[1]))
+        return 0
+    os.makedirs(args.build, exist_ok=True)
+    return one(args) if args.action == "one" else report(args)
 
 
 if __name__ == "__main__":
