@@ -35,9 +35,12 @@ DD_TEST_RESULTS := $(foreach t,$(DD_TESTS),$(BUILD)/test/$(t).result) \
 DD_KNOWN_FAIL   := dv/tests/known_failures.txt
 DD_LINT_TARGETS := dd-lint
 DD_ELAB_TARGETS := dd-elab
-DD_COVERAGE_TARGETS := dd-coverage
+DD_COVERAGE_TARGETS := dd-coverage-report
+# The engine's share of make ci, by the hook described in the Makefile
+CI_TEST_RESULTS += $(DD_TEST_RESULTS)
+CI_CHECKS       += dd-coverage-report
 
-.PHONY: dd-lint dd-elab dd-test dd-coverage
+.PHONY: dd-lint dd-elab dd-test dd-coverage dd-coverage-report
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on the engine, with its checkers and with macros
@@ -87,7 +90,7 @@ $(BUILD)/test/dd_%.result:
 	 if [[ -f dv/tests/cases/dd_$*.stim ]]; then cp dv/tests/cases/dd_$*.stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_dd_stim.py dd_$* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
 	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL dd_$* no stimulus (see $$d/stim.log)" > $@; exit 0; fi; \
-	 status=0; timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(DD_TB_F),tb_dd_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(DD_TOP)) || status=$$?; \
+	 status=0; $(call slots_take,$(SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(DD_TB_F),tb_dd_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(DD_TOP)) || status=$$?; $(slots_give); \
 	 if (( status == $(WALL_EXIT) )); then echo "FAIL dd_$* wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif (( status != 0 )) && grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL dd_$* build error (see $$d/sim.log)" > $@; \
 	 elif (( status != 0 )); then echo "FAIL dd_$* simulator exit (see $$d/sim.log)" > $@; \
@@ -107,9 +110,50 @@ $(BUILD)/test/dd_detection.result:
 # -----------------------------------------------------------------------------
 # Coverage: line and branch coverage of the engine from Verilator runs
 # -----------------------------------------------------------------------------
+# One build a testbench and one run a test, each a make target of the job
+# server, then the report. The bound checkers are left out of these builds,
+# as in the weighting engine's coverage. Verilator evaluates $stable and
+# $past at the first clock tick, against histories that hold random start
+# values, and the read latency check of the store fails there on every run.
+# The checkers run in every make dd-test run and hold no measured line.
+DD_COV       := $(BUILD)/dd_coverage
+# The tables' unit testbench is left out, as the weighting engine's is: its
+# Verilator build of single generated files of over ten megabytes took more
+# than 25 minutes, and the top-level runs cover the tables.
+DD_COV_UNITS := dd_sweep
+DD_COV_RUNS  := $(foreach t,$(DD_TESTS),$(DD_COV)/$(t)/coverage.dat) \
+                $(foreach u,$(DD_COV_UNITS),$(DD_COV)/unit_$(u)/coverage.dat)
+CI_DIRS      += $(DD_COV)
+# The top-level build, on which the longest run of make ci waits, then the
+# longest coverage runs and tests
+CI_FIRST     += $(DD_COV)/top/sim $(foreach u,$(DD_COV_UNITS),$(DD_COV)/unit_$(u)/sim) \
+                $(DD_COV)/dd_throughput_short/coverage.dat $(DD_COV)/dd_commits_short/coverage.dat \
+                $(BUILD)/test/dd_throughput_short.result $(BUILD)/test/dd_commits_short.result
+# The top-level runs are compiled at -O1, at which the longest
+# (dd_throughput_short) ran six times as fast as at -O0 for a build that
+# took a third longer. The unit testbench runs for seconds and stays at -O0.
+DD_COV_TOP_LEVEL := -O1
+.PRECIOUS: $(DD_COV)/unit_%/sim
+dd_no_checkers = mkdir -p $(DD_COV) && sed -e '/^-f rtl\/check\//d' -e '/^rtl\/check\//d' $(1) > $(2)
+
+$(DD_COV)/unit_%/sim:
+	@$(call dd_no_checkers,dv/unit/$*/tb.f,$(DD_COV)/$*.f); \
+	 scripts/dd_coverage.sh build $(@D) $(DD_COV)/$*.f tb_$*
+$(DD_COV)/top/sim:
+	@$(call dd_no_checkers,$(DD_TB_F),$(DD_COV)/dd_tb.f); \
+	 scripts/dd_coverage.sh build $(@D) $(DD_COV)/dd_tb.f tb_dd_top $(DD_COV_TOP_LEVEL)
+$(DD_COV)/unit_%/coverage.dat: $(DD_COV)/unit_%/sim
+	@COVERAGE_WALL=$(TEST_WALL) SEED=$(SEED) PYTHON=$(PYTHON) scripts/dd_coverage.sh run $(@D) $<
+$(DD_COV)/dd_%/coverage.dat: $(DD_COV)/top/sim
+	@mkdir -p $(@D); $(call test_stim,dd_$*,dv/model/cpr_dd_stim.py,$(@D)); \
+	 COVERAGE_WALL=$(TEST_WALL) SEED=$(SEED) PYTHON=$(PYTHON) scripts/dd_coverage.sh run $(@D) $< dd_$*
+
+dd-coverage-report: $(DD_COV_RUNS)
+	@PYTHON=$(PYTHON) scripts/dd_coverage.sh report $(DD_COV) $(DD_COV_RUNS)
+
 dd-coverage:
-	@mkdir -p $(BUILD)/dd_coverage
-	JOBS=$(JOBS) SEED=$(SEED) PYTHON=$(PYTHON) scripts/dd_coverage.sh $(BUILD)/dd_coverage
+	@rm -rf $(DD_COV)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) dd-coverage-report
 
 # -----------------------------------------------------------------------------
 # Synthesis of the engine at the slow corner, figures per unit

@@ -796,6 +796,28 @@ def test_wrap(stim):
     stim.read(NEWEST)
 
 
+# Missing bins before each bin of the ring reuse gaps, none longer than a jump
+RING_REUSE_GAPS = (2, 3, 2, 4, 2, 3, 5, 2, 3, 2, 4, 2, 3, 2, 6, 2)
+
+
+def test_ring_reuse(stim):
+    """Every slot of the bin ring written once, then short gaps of missing
+    bins, so that the walker must clear slots whose previous bin was
+    written."""
+    ready = start(stim, entries=2, klim=8)
+    seq = 0x9000
+    filled = RING_BINS + 40
+    time = run_bins(stim, ready, seq, filled, pulse_every=20)
+    seq += filled
+
+    # Gaps over written slots
+    for step in RING_REUSE_GAPS:
+        seq += step
+        time = stim.bin(time, seq, pulse=f"ff:{stim.rng.choice([150, 250, 400])}")
+
+    run_bins(stim, time, seq + 1, 30, pulse_every=7)
+
+
 def test_reset_traffic(stim):
     """Reset in mid-packet and mid-commit, an APB access in the first cycle
     after it, and traffic straight after."""
@@ -1065,6 +1087,7 @@ TESTS = {
     "dd_wrap": (test_wrap, 315),
     "dd_rebase_commit": (test_rebase_commit, 325),
     "dd_pass_over": (test_pass_over, 326),
+    "dd_ring_reuse": (test_ring_reuse, 327),
     "dd_reset_traffic": (test_reset_traffic, 316),
     "dd_apb_rules": (test_apb_rules, 317),
     "dd_latency": (test_latency, 318),

@@ -60,26 +60,41 @@ module tb_dd_sweep;
     end
   endfunction
 
-  // Fixed-seed generator, so that every simulator draws the same stimulus
-  logic [63:0] random_state;
+  // Fixed-seed generators, one for each process that draws. Processes woken
+  // by the same clock edge run in an order that differs between simulators,
+  // so a shared generator would give each simulator its own stimulus.
+  typedef enum int {
+    STREAM_MAIN,
+    STREAM_SEARCH,
+    STREAM_SLOPES,
+    STREAMS
+  } stream_e;
 
-  function automatic int unsigned draw();
-    random_state = random_state ^ (random_state << 13);
-    random_state = random_state ^ (random_state >> 7);
-    random_state = random_state ^ (random_state << 17);
-    return random_state[31:0];
+  localparam logic [63:0] RANDOM_START = 64'h2545_F491_4F6C_DD1D;
+  localparam logic [63:0] STREAM_STEP = 64'h9E37_79B9_7F4A_7C15;
+
+  logic [63:0] random_state[STREAMS];
+
+  function automatic int unsigned draw(stream_e stream = STREAM_MAIN);
+    logic [63:0] state;
+    state = random_state[stream];
+    state = state ^ (state << 13);
+    state = state ^ (state >> 7);
+    state = state ^ (state << 17);
+    random_state[stream] = state;
+    return state[31:0];
   endfunction
 
-  function automatic int below(int limit);
-    return (limit <= 1) ? 0 : int'(draw() % limit);
+  function automatic int below(int limit, stream_e stream = STREAM_MAIN);
+    return (limit <= 1) ? 0 : int'(draw(stream) % limit);
   endfunction
 
   function automatic int between(int low, int high);
     return low + below(high - low + 1);
   endfunction
 
-  function automatic bit chance(int percent);
-    return below(100) < percent;
+  function automatic bit chance(int percent, stream_e stream = STREAM_MAIN);
+    return below(100, stream) < percent;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -207,7 +222,8 @@ module tb_dd_sweep;
     bit copy;
     bit boundary_reached;
     for (int bank = 0; bank < BANKS; bank++) begin
-      slope_bus.slopes[bank] <= slope_stage_valid ? slope_stage[bank] : slope_t'(draw());
+      slope_bus.slopes[bank] <= slope_stage_valid ? slope_stage[bank] :
+          slope_t'(draw(STREAM_SLOPES));
     end
     slope_stage_valid = slope_bus.read;
     if (slope_bus.read) begin
@@ -264,6 +280,8 @@ module tb_dd_sweep;
     model.epochs[epoch+1'b1] = copy_values(!active_copy);
     runs[producer_run].boundaries.push_back(boundary);
     runs[producer_run].epochs.push_back(epoch + 1'b1);
+    // Armed between edges, so that the always block takes it at the next one
+    @(negedge clk);
     arm_boundary = boundary;
     arm_request  = 1;
     swap_delay   = chance(50) ? 0 : between(1, 600);
@@ -324,7 +342,7 @@ module tb_dd_sweep;
     end
 
     for (int trial = 0; trial < TRIALS; trial++) begin
-      repeat (below(read_gap_max + 1)) @(posedge clk);
+      repeat (below(read_gap_max + 1, STREAM_SEARCH)) @(posedge clk);
       result_bus.read        <= 1'b1;
       result_bus.read_buffer <= buffer;
       result_bus.read_trial  <= TRIAL_BITS'(trial);
@@ -361,7 +379,7 @@ module tb_dd_sweep;
     longint                    due;
 
     forever begin
-      result_bus.ready <= chance(ready_percent);
+      result_bus.ready <= chance(ready_percent, STREAM_SEARCH);
       @(posedge clk);
       search_busy = 0;
       if (result_bus.valid && result_bus.ready) begin
@@ -373,13 +391,13 @@ module tb_dd_sweep;
         pass_epoch  = result_bus.epoch;
         incomplete  = result_bus.incomplete;
         clamped     = result_bus.clamped;
-        result_bus.ready <= 1'b0;
         if (!consumer_started && (kind != RESULT_RESTART)) begin
           consumer_started = 1;
           expected_next    = runs[consumer_run].origin;
         end
         case (kind)
           RESULT_PASS: begin
+            result_bus.ready <= 1'b0;
             take_pass(kind, buffer, output_time, pass_epoch, incomplete, clamped);
           end
           RESULT_SKIP: begin
@@ -426,14 +444,22 @@ module tb_dd_sweep;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // The strobe stays high into a write that follows at once, and the caller
+  // drops it after the last one. Verilator does not keep the order of two
+  // nonblocking assignments to one signal in a time step, so a drop and a new
+  // write at the same edge would lose the write.
   task automatic store_write(int row, mask_t mask, int values[BANKS]);
+    int gap;
     store_bus.write         <= 1'b1;
     store_bus.write_address <= ADDRESS_BITS'(row);
     store_bus.write_mask    <= mask;
     for (int bank = 0; bank < BANKS; bank++) store_bus.write_data[bank] <= value_t'(values[bank]);
     @(posedge clk);
-    store_bus.write <= 1'b0;
-    wait_cycles(below(write_gap_max + 1));
+    gap = below(write_gap_max + 1);
+    if (gap != 0) begin
+      store_bus.write <= 1'b0;
+      wait_cycles(gap);
+    end
   endtask
 
   function automatic int random_value();
@@ -496,6 +522,7 @@ module tb_dd_sweep;
         end
       end
     end
+    store_bus.write <= 1'b0;
 
     // Close and report clean
     mark = below(1000) < mark_rate;
@@ -520,8 +547,8 @@ module tb_dd_sweep;
   // ---------------------------------------------------------------------------
   task automatic start_run(seq_t origin, int klim, int d0, int slope_limit);
     run_t run;
-    cfg.klim = klim_t'(klim);
-    cfg.d0   = d0_t'(d0);
+    cfg.klim <= klim_t'(klim);
+    cfg.d0   <= d0_t'(d0);
     swap_now(slope_limit);
     run.origin            = origin;
     run.d0                = d0;
@@ -761,11 +788,13 @@ module tb_dd_sweep;
   initial begin
     int seed;
 
-    passed       = 0;
-    failed       = 0;
-    test_name    = "reset";
-    random_state = 64'h2545_F491_4F6C_DD1D;
-    if ($value$plusargs("seed=%d", seed)) random_state ^= 64'(seed) << 20;
+    passed    = 0;
+    failed    = 0;
+    test_name = "reset";
+    if (!$value$plusargs("seed=%d", seed)) seed = 0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      random_state[stream] = RANDOM_START ^ (64'(stream) * STREAM_STEP) ^ (64'(seed) << 20);
+    end
     model                = new();
     clamped_expected     = 0;
     clamped_seen         = 0;
