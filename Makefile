@@ -8,8 +8,7 @@
 # make ci runs one make -j$(JOBS) whose targets are the units of work of every
 # check: each test, each coverage build and run, each proof, each mutant, lint
 # and elab. No script starts jobs of its own, so no more than JOBS processors
-# are busy. A simulation holds SIM_SLOTS slots (tools/tools.mk). An include
-# such as fdw.mk or dd.mk adds its block by appending to these variables:
+# are busy. A block's include (fdw.mk, dd.mk) joins it by appending to:
 #   CI_TEST_RESULTS  result files of its tests, each with a rule that always
 #                    writes it; make test counts them in its summary
 #   CI_CHECKS        summary targets of checks of its own, such as a coverage
@@ -18,7 +17,10 @@
 #   CI_FIRST         its longest units of work, which make ci starts first
 #   PROOF_TABLE      rows of the table of formal/run.sh, each ended by ';'
 # Its mutants are rows of dv/mutants/mutants.tsv, of units listed in
-# dv/mutants/enabled.txt.
+# dv/mutants/enabled.txt. A rule that runs the simulator holds SIM_SLOTS slots around
+# the run with $(call slots_take,$(SIM_SLOTS)) and $(slots_give), as fdw.mk
+# does, and a Verilator build uses scripts/coverage.sh, whose -j 1 leaves
+# Verilator's compiler jobs to this job server.
 CI_TEST_RESULTS :=
 CI_CHECKS       :=
 CI_DIRS         :=
@@ -103,7 +105,7 @@ elab:
 # -----------------------------------------------------------------------------
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/test/unit_$(t).result)
 # The longest runs start first, because they set the length of a parallel run
-# (their order from the times of the poppy and coverage runs in make ci)
+# (their order from the times of the simulation and coverage runs in make ci)
 LONG_TESTS   := target4_short review_r5_stall_gaps review_r5_stall corner_stall throughput target1_short
 TOP_ORDER    := $(foreach t,$(LONG_TESTS),$(filter $(t),$(TOP_TESTS))) \
                 $(filter-out $(LONG_TESTS),$(TOP_TESTS))
@@ -112,9 +114,10 @@ CI_TEST_RESULTS := $(TOP_RESULTS) $(UNIT_RESULTS) $(CI_TEST_RESULTS)
 CI_DIRS      += $(BUILD)/test
 # A call from make ci shares its job server, a call on its own takes JOBS
 SUB_JOBS      = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
-# Wall-clock limit of one simulation (poppy or a Verilator coverage run), to
-# stop a hung run: three times the longest run measured in make ci, see the
-# comment of the proof table in formal/run.sh
+# Wall-clock limit of one simulation (the simulator or a Verilator coverage run), to
+# stop a hung run: at least three times the longest run measured in make ci
+# (.ci/run on 8 and on 2 processors), a coverage run of
+# target4_short that took 288 s
 TEST_WALL    ?= 1800
 # Exit status of timeout when the limit is reached
 WALL_EXIT    := 124
@@ -122,7 +125,8 @@ WALL_EXIT    := 124
 # $(call slots_take,N) COMMANDS; $(slots_give): COMMANDS run with N slots of
 # make's job server held in all. The job gives its own slot back and takes N
 # under a lock on the job server, so a waiting job holds none and no two
-# waiting jobs hold part each. Without a job server they run as they are.
+# waiting jobs hold part each (make may start more jobs meanwhile, which run
+# or wait in turn). Without a job server they run as they are.
 slots_take = fifo=$$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<< "$${MAKEFLAGS-}"); held=; \
   if [[ -p "$$fifo" ]] && (( $(1) > 1 )); then exec {js}<>"$$fifo"; printf + >&$$js; flock $$js; \
     while (( $${\#held} < $(1) )); do read -r -N 1 -u $$js token && held+=$$token; done; flock -u $$js; fi
@@ -222,7 +226,8 @@ formal:
 # Mutants: deliberate one-line faults applied to copies of the RTL
 # -----------------------------------------------------------------------------
 # One make target a row of the table whose unit is enabled. A row runs its
-# test in a copy of the repository, and MUTANT_WALL stops the whole row.
+# test in a copy of the repository, and MUTANT_WALL stops the whole row: at
+# least three times the longest row measured in make ci, 103 s (M12).
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_WALL    ?= 900
 MUTANT_RESULTS := $(foreach m,$(shell $(PYTHON) scripts/mutants.py list --table $(MUTANT_TABLE)),$(BUILD)/mutants/$(m).result)

@@ -18,29 +18,44 @@ set_name=${FORMAL_SET:-ci}
 # Proofs: name, folder, sby file, task, engine, kind and depth, wall-clock
 # limit in seconds, and the set that runs it
 # -----------------------------------------------------------------------------
-# The longest proofs go first so that the short ones fill in beside them. The
-# limits stop a hung run, at about three times the time taken on a loaded
-# 2-core machine. The release set holds the longest proofs, which make
-# release runs before each release and make ci leaves out.
+# The longest proofs go first so that the short ones fill in beside them. A
+# limit stops a hung run only, and a proof that reaches it fails. Each limit
+# of the set ci is four times the longest time of its proof measured in make
+# ci (.ci/run from clean clones, on 8 processors and on 2 with taskset -c 0,1,
+# on a machine shared with other work), rounded up to 100 s, and at least
+# 300 s. The longest times, in seconds, were core_drop 896, epoch_fill 678,
+# fdw_stream 637, core_epoch 626, core_fill 543, core_order 483,
+# core_order_reach 446, stream_prove 402 (its own timeout of 400 s in
+# stream.sby), core_reach 282, core_fill_reach 275, stream_bmc 273,
+# fdw_progress 242, fdw_epoch 226, core_drop_reach 213 and 50 or less for the
+# others; stream_cover reached its own timeout of 480 s in stream.sby once,
+# and is given 2,000 s here. A later run of .ci/run on 8 processors at a
+# lower scheduling priority, beside a 2-processor run, took 1,043 s for
+# core_drop, 1,042 s for fdw_stream, 749 s for core_fill and 704 s for
+# core_order, and those four limits are at least three times these. In that
+# run core_fill_reach, core_reach, fdw_progress and stream_bmc reached the
+# old limits of 300 s and core_order_reach that of 500 s, so their times are
+# not known, and their limits are at least three times the old ones. The release set holds the longest proofs, which
+# make release runs before each release and make ci leaves out.
 proofs=(
   "core_move         core_epoch  core_epoch.sby  move               abc-bmc3         bmc-22          5400  release"
   "stream_prove      stream      stream.sby      prove              smtbmc-yices     k-induction-2   1700  ci"
-  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20          1600  ci"
+  "core_drop         core        core.sby        drop               abc-bmc3         bmc-20          3600  ci"
   "core_slots        core        core.sby        slots              abc-bmc3         bmc-18          2400  release"
-  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21          1300  ci"
-  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20          1300  ci"
-  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27          1100  ci"
-  "fdw_stream        fdw         fdw.sby         stream             abc-bmc3         bmc-24          1100  ci"
+  "core_epoch        core_epoch  core_epoch.sby  epoch              abc-bmc3         bmc-21          2600  ci"
+  "epoch_fill        core_epoch  core_epoch.sby  fill               abc-bmc3         bmc-20          2800  ci"
+  "core_fill         core        core.sby        fill               abc-bmc3         bmc-27          2300  ci"
+  "fdw_stream        fdw         fdw.sby         stream             abc-bmc3         bmc-24          3200  ci"
   "core_move_reach   core_epoch  core_epoch.sby  reach_move_header  abc-bmc3         reach-22         600  release"
-  "core_order        core        core.sby        order              abc-bmc3         bmc-27           800  ci"
-  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15         700  ci"
-  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27         500  ci"
-  "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21           300  ci"
-  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27         300  ci"
-  "core_reach        core        core.sby        reach              abc-bmc3         reach-20         300  ci"
-  "fdw_progress      fdw         fdw.sby         progress           abc-bmc3         bmc-24           300  ci"
-  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10           300  ci"
-  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20         300  ci"
+  "core_order        core        core.sby        order              abc-bmc3         bmc-27          2200  ci"
+  "stream_cover      stream      stream.sby      cover              smtbmc-bitwuzla  cover-15        2000  ci"
+  "core_order_reach  core        core.sby        reach_second       abc-bmc3         reach-27        1800  ci"
+  "fdw_epoch         fdw         fdw.sby         epoch              abc-bmc3         bmc-21          1000  ci"
+  "core_fill_reach   core        core.sby        reach_fill         abc-bmc3         reach-27        1100  ci"
+  "core_reach        core        core.sby        reach              abc-bmc3         reach-20        1200  ci"
+  "fdw_progress      fdw         fdw.sby         progress           abc-bmc3         bmc-24          1000  ci"
+  "stream_bmc        stream      stream.sby      bmc                abc-bmc3         bmc-10          1100  ci"
+  "core_drop_reach   core        core.sby        reach_tag          abc-bmc3         reach-20         900  ci"
   "freelist_cover    buffer      freelist.sby    cover              smtbmc-bitwuzla  cover-20         300  ci"
   "fdw_held_reach    fdw         fdw.sby         reach_held         abc-bmc3         reach-21         300  ci"
   "freelist_prove    buffer      freelist.sby    prove              smtbmc-bitwuzla  k-induction-2    300  ci"

@@ -6,9 +6,10 @@
 #        coverage.sh run DIR BINARY [ARG...]  one run in DIR, its data DIR/coverage.dat
 #        coverage.sh report DIR DATA...       the router's RTL in the merged data
 # make coverage and make ci run each build and each run as one make target on
-# make's job server. A build compiles on one processor (-j 1), and a run uses
-# one. A failed step prints one line and leaves no data, which the report
-# counts as a failure.
+# make's job server. A build verilates on one thread (-j 1), and the make that
+# Verilator then starts takes its compiler jobs from that job server, one a
+# slot. A run uses one processor. A failed step prints one line and leaves no
+# data, which the report counts as a failure.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"

@@ -16,8 +16,8 @@ cover: mode cover
 cover: depth 15
 multiclock off
 prove: timeout 400
-bmc: timeout 480
-cover: timeout 480
+bmc: timeout 1000
+cover: timeout 1900
 
 [engines]
 prove: smtbmc yices
