@@ -33,7 +33,7 @@ that the events lie inside the depth of the bounded proofs beside it.
 =========
 
 The table below lists each proof as measured by formal/run.sh, the script
-that `make formal` calls, with FORMAL_JOBS=3. An unbounded proof holds at
+that runs one proof for each make target of `make formal`. An unbounded proof holds at
 every depth. A bounded task holds in every cycle up to the stated depth from
 reset and says nothing beyond it. A cover task passes when every cover
 statement is reached within the stated number of cycles from reset, and a
@@ -41,18 +41,19 @@ reach task when its trace is found within them.
 
 formal/run.sh runs one of two sets. make ci runs the set ci through make
 formal, and make release runs the set release, which holds the three longest
-router proofs (core_slots, core_move and core_move_reach). Each proof has its
-own wall-clock limit in formal/run.sh, about three times its run time on a
-loaded 2-core machine, and a proof that reaches it counts as failed.
+router proofs (core_slots, core_move and core_move_reach). Each proof is one
+target of make's job server and runs on one processor. Each has its own
+wall-clock limit in formal/run.sh, at least three times the longest time of
+that proof measured in make ci on 8 and on 2 processors, and a proof that
+reaches it counts as failed. The limits only stop hung runs.
 
-In a run of make ci on two processors (taskset -c 0,1, FORMAL_JOBS=2 beside
-the tests, coverage and mutants) the set ci ended with 24 passed, 0 failed
+In an earlier run of make ci on two processors (taskset -c 0,1, beside the
+tests, coverage and mutants) the set ci ended with 24 passed, 0 failed
 and stream_prove as its one known failure, with core_drop the longest proof
 at 614 s. The set release passed in make release with core_move in 276 s,
 core_slots in 99 s and core_move_reach in 49 s. The run times in the table
-below are from an earlier run of every proof with FORMAL_JOBS=2 on the
-shared 8-core machine while simulations ran beside it, and are upper
-figures.
+below are from an earlier run of every proof, two at a time on the shared
+8-core machine while simulations ran beside it, and are upper figures.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +377,9 @@ release event of a refused head at cycle 12. A fill release answer of a
 decided head was also asked for, but a run of nine minutes did not reach it
 within 16 cycles, so it is not part of the task (section 6). The task runs
 with smtbmc and bitwuzla. With yices it took 379 s on an idle machine and ran
-past its 480 s limit on a loaded one.
+past the 480 s limit it then had on a loaded one. Its own limit in
+stream.sby is now 1,900 s, and the bmc task's 1,000 s, because make ci on a
+contended machine took up to 483 s for the cover task.
 
 4.5 Bounded run
 ---------------
