@@ -84,13 +84,17 @@ dd-test:
 	@scripts/summary.sh dd-test $(DD_KNOWN_FAIL) $(DD_TEST_RESULTS)
 
 # A result file holds PASS or FAIL and the reason, and is always written.
-# Stimulus comes from dv/tests/cases when the test has a file there.
+# Stimulus comes from dv/tests/cases when the test has a file there. The
+# engine's simulations keep one processor busy (user time 1.03 to 1.06 times
+# the wall time of dd_smoke), so each holds one slot of the job server.
+DD_SIM_SLOTS ?= 1
+
 $(BUILD)/test/dd_%.result:
 	@d=$(BUILD)/test/dd_$*; mkdir -p $$d; rm -f $$d/test.stim; \
 	 if [[ -f dv/tests/cases/dd_$*.stim ]]; then cp dv/tests/cases/dd_$*.stim $$d/test.stim; \
 	 else $(PYTHON) dv/model/cpr_dd_stim.py dd_$* --out $$d/test.stim > $$d/stim.log 2>&1; fi; \
 	 if [[ ! -s $$d/test.stim ]]; then echo "FAIL dd_$* no stimulus (see $$d/stim.log)" > $@; exit 0; fi; \
-	 status=0; $(call slots_take,$(SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(DD_TB_F),tb_dd_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(DD_TOP)) || status=$$?; $(slots_give); \
+	 status=0; $(call slots_take,$(DD_SIM_SLOTS)); timeout --kill-after=30 $(TEST_WALL) $(call sim_run_random,$(DD_TB_F),tb_dd_top,$(SEED),+stim=$$d/test.stim +log=$$d/observed.log,$$d/sim.log,$(DD_TOP)) || status=$$?; $(slots_give); \
 	 if (( status == $(WALL_EXIT) )); then echo "FAIL dd_$* wall-clock limit of $(TEST_WALL) s reached" > $@; \
 	 elif (( status != 0 )) && grep -qE '$(SIM_BUILD_ERROR)' $$d/sim.log; then echo "FAIL dd_$* build error (see $$d/sim.log)" > $@; \
 	 elif (( status != 0 )); then echo "FAIL dd_$* simulator exit (see $$d/sim.log)" > $@; \
