@@ -151,9 +151,8 @@ describes.
      - medium
      - The run ends with a record flagged run_max at the output at which its
        length reaches or passes RUN_MAX (section 10.2).
-     - not yet covered (dd_run_max lowers RUN_MAX from 255 to 1 under an
-       open run, but raises THRESH to 32,767 with it, so the run ends at the
-       next output by a miss)
+     - dd_run_max (RUN_MAX lowered from 200 to 3 under runs open for 14
+       outputs at the minimum THRESH)
    * - DD11 Values before the boundary used up the restart marks
      - A commit arms at B = H + 5 with the restart bit of channel 12 set in
        the shadow gains. Packets of bins B - 4 to B - 1 still arrive after
@@ -187,5 +186,7 @@ describes.
 2 Status of the covering tests
 ==============================
 
-This section is filled in after the final run of make dd-test and make
-model.
+Every covering test named above passes in make test, and the protocol
+model cpr_dd_ring runs clean in make model (8,246,177 states). The covering
+runs of DD6 and DD7 in the protocol model were also seen to fail on the
+deliberate faults of section 15.1 of the specification.

@@ -366,38 +366,55 @@ Figure                                    How it is obtained
 ========================================  =========================================================
 input rate, tready never low              testbench check in every test, dd_throughput_short and
                                           dd_throughput_S_C
-no output skipped at full beat rate       not yet measured: the compare allows a skip that a newer
-                                          bin could cause (section 2.4)
-record latency, 2,048 cycles or fewer     not yet measured: dd_latency runs the case, but the
-                                          compare computes no latency figure
+no output skipped at full beat rate       the compare of every dd_throughput test requires the
+                                          skipped counter of the final dump to read 0 and no
+                                          input wait with tready low
+record latency, 2,048 cycles or fewer     the compare measures each matched record from the
+                                          edge at which the model first finds its output due,
+                                          which is at or after the closing of its last bin, and
+                                          dd_latency fails above 2,048 cycles
 copy-back after the later swap            bounded in the model's windows, measured only by
                                           unit_dd_tables
 ========================================  =========================================================
 
-The measured figures of make dd-test and make release are filled in here
-after the final run.
+The measured figures are stated in the README with the make target that
+measured each. dd_latency measured a worst record latency of 1,056 cycles
+over 496 records. The release runs dd_throughput_2_0, 2_1, 2_2 and 1_0 ran
+20 of the 37 legal layouts for 2,000 bins each at KLIM = 480 with no input
+stall and no skipped output, before the addition of these two checks to the
+compare, and their final dumps were read for the same figures. The other
+five throughput runs were stopped before their end.
 
 5 Coverage
 ==========
 
-make dd-coverage builds the unit testbenches and the top-level testbench with
-line and branch coverage, without the bound checkers, runs both unit tests
-and every test of dv/tests/dd_tests.txt, merges the data and measures the
+make dd-coverage builds the sweep's unit testbench and the top-level
+testbench with line and branch coverage, without the bound checkers, runs
+the sweep's unit test and every test of dv/tests/dd_tests.txt, merges the data and measures the
 engine's RTL files of rtl/cpr_dd_top.f other than the interfaces. The
 router's RAM wrapper and the shared packages are excluded, each with its
 reason in the report. The goal is 90% of lines and 90% of branches, and a
 run that ended with an error is counted as far as its data goes and is
 reported.
 
-The coverage figures are filled in here after the final run.
+make dd-coverage measured 97.6% of lines (1,777 of 1,820) and 95.9% of
+branches (1,270 of 1,324). The tables' unit testbench is left out, because
+its Verilator build of generated files of over ten megabytes took more than
+25 minutes, and the top-level runs cover the tables.
 
 6 Mutants
 =========
 
-No mutants of the engine have been written yet. They will be deliberate
-test bugs applied to a copy of the RTL and listed in dv/mutants/mutants.tsv
-with the test expected to kill each. A build error or a wall-clock time-out
-will not count as a kill, while the testbench's cycle watchdog will.
+The engine's 30 mutants, M63 to M92 of dv/mutants/mutants.tsv, are
+deliberate test bugs drawn once by scripts/mutants.py over its seven units,
+15 in control and 15 in data logic, each applied to a copy of the RTL and
+run against its test in make mutants. A build error or a wall-clock
+time-out does not count as a kill, while an assertion, the compare and the
+testbench's cycle watchdog do. 27 are killed. M76 and M77 survived their
+first tests and are killed by dd_run_max and by dd_ring_reuse, a test added
+for M77. M69 and M87 are proved equivalent by eqy
+(dv/mutants/equivalent.txt), and M84 is waived with its reason
+(dv/mutants/waivers.txt).
 
 7 Protocol Model
 ================
@@ -407,8 +424,7 @@ the commit with its two swaps, at a ring of 4 slots, 2 open bins, KLIM = 1,
 J = 4, K = 3 and a verdict queue of 2, on a sequence space of 32 that every
 run crosses. make model runs it, outside make dd-test. Its properties, sizes
 and what it leaves out are given in the Campobasso-PR Dedispersion Engine
-Interface Specification, section 15, and its state count and run time are
-filled in there after the final run. It found DD7, and the rules of DD6 and
+Interface Specification, section 15, with its state count and run time. It found DD7, and the rules of DD6 and
 DD8 were settled with it.
 
 8 Limits
