@@ -1,8 +1,9 @@
 # Campobasso-PR
 
-Campobasso-PR holds two blocks for the station beamformer of a low-frequency
-aperture array, each usable alone and each on one 64 MHz clock in IHP SG13G2:
-a four-port stream router and a fractional-delay and phase-weighting engine.
+Campobasso-PR holds three blocks for the station beamformer of a
+low-frequency aperture array, each usable alone and each on one 64 MHz clock
+in IHP SG13G2: a four-port stream router, a fractional-delay and
+phase-weighting engine, and a dedispersion and transient-search engine.
 
 The router (cpr_top) is a four-port 256-bit AXI4-Stream router. It maps each
 packet by its source and channel group to one of 64 reorder streams, holds it
@@ -36,6 +37,25 @@ committed at a sequence boundary as the router's table is.
           +--------------> cpr_fdw_lanes <-------------+
                                  |
                             cpr_fdw_egress --> m
+```
+
+The dedispersion engine (cpr_dd_top) takes the channelized voltages of one
+beam in the router's packet format on one 256-bit AXI4-Stream input, detects
+their power into a filterbank of 256 channels by time slices, dedisperses it
+for 64 trial dispersion measures, filters each trial's series with boxcars of
+1 to 32 slices and sends every event above a threshold as a 128-bit candidate
+record on one AXI4-Stream output. It never holds its input back. Its context
+map, gains and slopes are committed at a sequence boundary as the other
+blocks' tables are.
+
+```
+  s --> cpr_dd_ingress --lookup--> cpr_dd_tables <-- access, commit -- cpr_dd_ctrl <-- APB4
+          | channel powers           | gains          | slopes               |
+          v                          v                v                      +--> irq
+        cpr_dd_bins --writes, clears--> cpr_dd_store <--reads-- cpr_dd_sweep
+          | window, walker ----------------------------------------> | sums per trial
+                                                                     v
+                              m <-- cpr_dd_report <-- cpr_dd_search
 ```
 
 ## Features
@@ -92,6 +112,38 @@ This is release 1.0 of the router with the changes above.
 - Gap-free output: a packet whose input beats came without gaps leaves with
   tvalid held from header to tlast while tready is high.
 
+### Dedispersion engine
+
+- One AXI4-Stream input with tready high whenever out of reset, and one
+  128-bit AXI4-Stream candidate output with tvalid a register output.
+- The router's 32-byte header, checked for checksum, version and size, and
+  payloads of A inputs by C channels by T time samples (T at least 8, A T at
+  least 32) at every payload size.
+- Power I^2 + Q^2 summed per channel over a packet's inputs and samples, with
+  a programmed shift and 32-bit saturation.
+- Malformed packets (header faults, truncated, oversized, partial tkeep, a
+  stopped input) dropped whole and counted once, and every other class of
+  packet counted once: unmapped, sequence error, late, duplicate, fill and
+  disabled.
+- A window of four open bins with verdicts in arrival order, closing by the
+  expected packet count or by window pressure, missing packets counted and
+  incomplete bins flagged, and jumps of any length within the jump limit.
+- Running means per channel with priming and restart, per-channel gains and a
+  16-bit normalized filterbank in a ring of 512 bins in 32 SRAM macros, with
+  slot clears at a bin's first write or in free cycles after its close.
+- Dedispersion over 64 trials with delays from per-channel slopes, rounded
+  and clamped at KLIM, an exact 24-bit sum per trial and two result buffers,
+  with skips counted when the sweep falls a ring behind.
+- Boxcars of 1 to 32 bins, per-width scaling to a figure, the best width,
+  a threshold, runs with RUN_MAX, and records with peak output, trial,
+  width, figure, boxcar sum, run length, epoch and flags.
+- Context map, gains with restart bits and slopes in active and shadow
+  copies, committed at a sequence boundary with a map swap after the
+  boundary's bin closes and a slope swap after its output, early completion
+  at a re-base or disable, and copy-back of written entries.
+- Twenty saturating counters, fourteen interrupt causes and one level
+  interrupt.
+
 ## Documents
 
 | Document | Contents |
@@ -110,6 +162,12 @@ This is release 1.0 of the router with the changes above.
 | doc/fdw_verification.rst | Engine verification plan: reference model, tests, accuracy, cover points |
 | dv/tb/fdw_tb.rst | Engine top-level testbench, stimulus commands and observed log |
 | sw/cpr_fdw_regs.h | Engine register header for software |
+| doc/dd_interface.rst | Dedispersion engine interface specification: ports, arithmetic, bins, commits, search, records, registers |
+| doc/dd_architecture.rst | Dedispersion engine microarchitecture: pipelines, budgets, stores, checkers |
+| doc/dd_design_review.rst | Dedispersion engine design review findings, fixes and covering tests |
+| doc/dd_verification.rst | Dedispersion engine verification plan: reference model, compare, tests, coverage |
+| dv/tb/dd_tb.rst | Dedispersion engine top-level testbench, stimulus commands and observed log |
+| sw/cpr_dd_regs.h | Dedispersion engine register header for software |
 | tools/README.rst | Tool versions and the tool that runs each step |
 
 ## Build and test
@@ -118,52 +176,67 @@ Test command: `make ci`
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build of both blocks (full size, small size, checkers, macros) |
-| `make test` | Unit testbenches and top-level tests of both blocks against their reference models |
-| `make elab` | Synthesis elaboration check of both blocks for latches, loops, undriven and multiply driven nets |
-| `make coverage` | Line and branch coverage of the RTL of both blocks in Verilator |
-| `make formal` | SymbiYosys proofs of both blocks at small sizes, all but the three longest, which make release runs |
-| `make mutants` | Deliberate one-line RTL faults of both blocks run against their tests |
+| `make lint` | Verilator `-Wall` and slang on every build of the three blocks (full size, small size, checkers, macros) |
+| `make test` | Unit testbenches and top-level tests of the three blocks against their reference models |
+| `make elab` | Synthesis elaboration check of the three blocks for latches, loops, undriven and multiply driven nets |
+| `make coverage` | Line and branch coverage of the RTL of the three blocks in Verilator |
+| `make formal` | SymbiYosys proofs of the router and the weighting engine at small sizes, all but the three longest, which make release runs |
+| `make mutants` | Deliberate one-line RTL faults of the three blocks run against their tests |
 | `make synth` | Full-size synthesis of the router at the slow corner with clock gating, figures per unit (outside CI) |
-| `make synth-fdw` | Synthesis of the engine at the slow corner, figures per unit (outside CI) |
+| `make synth-fdw`, `make synth-dd` | Synthesis of the weighting engine or the dedispersion engine at the slow corner, figures per unit (outside CI) |
 | `make power` | Power of the routed router from simulated activity of a target 1 window and an idle window (outside CI) |
 | `make pnr` | Synthesis, then placement and routing of the whole block by the OpenROAD flow for IHP SG13G2, and the report check (outside CI) |
 | `make eq` | Equivalence of the synthesized netlist, or of `EQ_NETLIST` with `EQ_HINTS`, with the RTL (outside CI) |
 | `make gls` | One top-level test (`GLS_TEST`, smoke by default) on the synthesized netlist from unknown values (outside CI) |
-| `make model` | Murphi models of the router's stream protocol and pipeline and of the engine's commit protocol and tables pipeline (outside CI, installs the Debian package rumur when it is missing) |
-| `make release` | Full-length runs of the target figures (target1, target4, fdw_load, fdw_commits) and the longest proofs (core_move, core_move_reach, core_slots), before each release (outside CI) |
-| `make pnr-fdw`, `eq-fdw`, `gls-fdw`, `power-fdw` | Layout, equivalence, gate-level simulation and power of the engine, as the router's targets above (outside CI) |
-| `make one TEST=name` | One test, for example `unit_stream`, `top_target3` or `fdw_smoke` |
-| `make fdw-lint`, `fdw-elab`, `fdw-test`, `fdw-coverage` | The engine's share of the targets above |
+| `make model` | Murphi models of the router's stream protocol and pipeline, the weighting engine's commit protocol and tables pipeline, and the dedispersion engine's bin ring and commit (outside CI, installs the Debian package rumur when it is missing) |
+| `make release` | Full-length runs of the target figures (target1, target4, fdw_load, fdw_commits, dd_load, dd_commits and the dedispersion engine's throughput runs dd_throughput_S_C) and the longest proofs (core_move, core_move_reach, core_slots), before each release (outside CI) |
+| `make pnr-fdw`, `eq-fdw`, `gls-fdw`, `power-fdw` | Layout, equivalence, gate-level simulation and power of the weighting engine, as the router's targets above (outside CI) |
+| `make one TEST=name` | One test, for example `unit_stream`, `top_target3`, `fdw_smoke` or `dd_smoke` |
+| `make fdw-lint`, `fdw-elab`, `fdw-test`, `fdw-coverage` | The weighting engine's share of the targets above |
+| `make dd-lint`, `dd-elab`, `dd-test`, `dd-coverage` | The dedispersion engine's share of the targets above |
 
-`make ci` runs lint, elab, test, coverage, formal and mutants side by side on
-one make job server (`JOBS`, the number of processors by default), with the
-longest tests started first and the proofs and mutants at a lower scheduling
-priority. Every simulation stops at a wall-clock limit (`TEST_WALL`, 1,800 s)
-and every proof at its own limit in formal/run.sh, sized at about three
-times its time on a loaded 2-core machine, and a run that reaches its limit
-fails. The full-length target runs and the longest proofs leave make ci for
-make release, and make ci runs shorter forms of the same scenarios against
-their predicted lists (target1_short, target4_short, fdw_load_short and
-fdw_commits_short). The tools of each step and their
+`make ci` runs one make with a job server of `JOBS` slots, the number of
+processors by default, and every unit of work of every check is one of its
+targets: each test, each coverage build and coverage run, each proof and each
+mutant, besides lint and elab. No script starts jobs of its own, a
+simulation holds two slots because the simulator builds the design on a
+second thread beside the simulating one, and a proof or a Verilator build
+holds one, so no more jobs run than the machine has processors. The longest
+units start first. Each check prints its summary when its last unit ends,
+and every one runs to the end. A block's make include joins make ci by
+adding to the variables described at the top of the Makefile.
+
+Every simulation stops at a wall-clock limit (`TEST_WALL`, 1,800 s) and every
+proof at its own limit in formal/run.sh, three times or more its longest time
+measured in make ci on 8 and on 2 processors, and a run that reaches its limit
+fails. The limits stop hung runs only. The full-length target runs and the
+longest proofs leave make ci for make release, and make ci runs shorter forms
+of the same scenarios against their predicted lists (target1_short,
+target4_short, fdw_load_short, fdw_commits_short, dd_load_short,
+dd_commits_short and dd_throughput_short). The tools of each step and their
 versions are listed in tools/README.rst. Top-level tests run from a random
 two-state start of the design. A test that fails and is listed in
 dv/tests/known_failures.txt with its reason is reported but does not fail the
 run. The router's reference model uses NumPy for payload checksums when it is
-installed, and runs without it. The engine's reference model needs NumPy, and
+installed, and runs without it. The engines' reference models need NumPy, and
 .ci/run installs it when it is missing.
 
-The duration of a full run from a clean clone was measured as below. The
-budget is 25 minutes on 8 cores and 90 minutes on 2 cores.
+The duration of .ci/run from clean clones with an empty HOME was measured as
+below. The budget is 25 minutes on 8 processors and 90 minutes on 2. Every
+run but the last shared the machine with other work, whose load is given.
+With the dedispersion engine in make ci, the 8-processor budget was met in
+runs 6 and 7 (24.3 and 23.1 minutes), and the 2-processor budget is not
+shown to hold (known issues).
 
-| Machine | Command | Wall time |
-|---|---|---|
-| 8 cores | `.ci/run` (`make ci`, JOBS=8) | 11.3 minutes (exit 0) |
-| 2 cores | `taskset -c 0,1 .ci/run` (`make ci`, JOBS=2) | 29.6 minutes (exit 0) |
-| 6 cores | `taskset -c 2-7 make release JOBS=3` | 15.2 minutes (exit 0), outside CI |
-
-The 2-core run shared the machine with the release run on the other six
-cores for its first 15 minutes, and the 8-core run had the machine to itself.
+| Run | Design | Processors | Wall time | Result | Load beside it |
+|---|---|---|---|---|---|
+| 1 | before the dedispersion engine joined make ci | 8 | 25.0 minutes | exit 0 | other simulations, load average 12 to 20 |
+| 2 | before the dedispersion engine joined make ci | 2 (taskset -c 0,1) | 68.0 minutes | exit 0 | other simulations on the other cores, load average 6 to 12 |
+| 3 | the same, with the engine's mutants enabled | 8 | 29.0 minutes | exit 2, the engine's 22 mutants without a result because the clone lacked its make include | load average about 17 |
+| 4 | with the dedispersion engine | 8, at a lower scheduling priority | stopped after 45 minutes | six proofs had reached their limits of then (300 and 500 s), which are now at least three times the times measured here | run 5 beside it |
+| 5 | with the dedispersion engine | 2 (taskset -c 0,1) | stopped after 59.7 minutes | 7 of 107 tests, 25 of 25 proofs, 6 coverage builds and 0 of 91 mutants done, so it would not have finished within 90 minutes | runs 4 and 6 beside it |
+| 6 | with the dedispersion engine and the proof limits of today | 8 | 24.3 minutes | exit 0: lint, elab, 107 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | run 5 beside it for its first 14 minutes |
+| 7 | the committed design | 8 | 23.1 minutes | exit 0: every check of run 6 passed again | none, load average 1.2 at its start |
 
 ## Measured results
 
@@ -181,7 +254,7 @@ committed design. Targets are the customer's figures.
 | Stalled output | one output not ready for 50,000 cycles while the others carry target 1 | 0 drops and 0 fills on the other three outputs during and after the stall, at the reset LAG, timeout and caps | `make test` (corner_stall, review_r5_stall, review_r5_stall_gaps) |
 | Recovery after the stall | the stalled output back to no drops within the bound t_rec of the Interface Specification, section 7.4 | last drop 68,412 cycles after the output was ready again against t_rec = 78,333 (review_r5_stall, and review_r5_stall_gaps with mid-packet input gaps), 68,574 against 78,200 (corner_stall), with every condition of the bound measured and met, at the reset LAG (4), timeout (100 us) and caps and an admission bound of 64 cycles; drops stopped in all three | `make test` |
 | Output throughput | a beat in every ready cycle while a packet has waited 16 cycles (Interface Specification, section 3.3) | 0 lost cycles at 256, 512 and 1,024 bytes with tready low one cycle in three and one in 32 | `make test` (throughput) |
-| Tests | every test passes | 77 passed, 0 failed, no known failures: the router's 3 unit and 39 top-level tests, and the engine's 32 top-level tests, tables unit test, weight path unit test and accuracy test | `make test` |
+| Tests | every test passes | 107 passed, 0 failed, no known failures: the router's 3 unit and 39 top-level tests, the weighting engine's 32 top-level tests, tables unit test, weight path unit test and accuracy test, and the dedispersion engine's 27 top-level tests, two unit tests and detection test | `make test` |
 | Coverage | 90% of RTL lines and branches | 99.5% of lines (1,500 of 1,507) and 97.8% of branches (3,494 of 3,571), checkers and testbenches excluded, from every test of make test | `make coverage` |
 | Formal | proofs at 2 ports, 4 streams, windows of 4, 8 slots | make ci: 13 passed, 0 failed, 1 known failure (stream_prove, the k-induction of cpr_stream, undecided at its 400 s limit): free list unbounded (k-induction); late and duplicate drops bounded to 20 cycles, consecutive output to 27, epoch atomicity to 21, fill bound to 27 in the core and epoch harnesses, stream unit to 10; reach and cover runs show the first fill beat at the output, two consecutive headers of the watched stream and both refused-mark events inside the proved depths. make release: slot conservation bounded to 18 cycles (99 s) and epoch atomicity across a move to 22 (276 s), with a header after a move reached inside that depth, 3 passed. Two-beat payloads at the small build (Campobasso-PR Formal Proofs, section 2) | `make formal`, `make release` |
 | Mutants | 30 one-line faults, at most 2 waived | 30 rows: 28 killed, 2 waived (M04 and M06, neither proven equivalent) | `make mutants` |
@@ -268,10 +341,51 @@ figure of this table was measured on the committed design, and no known
 data corruption or hang remains. The open items are listed in the known
 issues.
 
+### Dedispersion engine
+
+| Item | Requirement | Measured | Make target |
+|---|---|---|---|
+| Throughput | full beat rate with back-to-back packets of every size and allowed layout over 256 channels for 2,000 bins at KLIM = 480, tready never low, nothing dropped or skipped | 20 of the 37 legal layouts run for 2,000 bins each at KLIM = 480 (1,024-byte packets with C = 1, 2 and 4, and 512-byte packets with C = 1, every A), 7,424,000 packets, 0 input stalls, 0 packets lost, 0 skipped outputs and every record equal to the reference model (dd_throughput_2_0, 2_1, 2_2 and 1_0); the other five release runs, the remaining 17 layouts, were stopped before their end and have no figure; every size and legal layout for 24 bins at KLIM = 16 in make ci, 0 input stalls and 0 skipped outputs (dd_throughput_short) | `make release` (dd_throughput_S_C), `make test` (dd_throughput_short) |
+| Load | 20,000 packets of 1,024 bytes at 10 Gb/s (A = 2, T = 16, 32 packets a bin) with random tvalid gaps and candidate tready, injected pulses, every record exact | 20,000 packets, every record equal to the reference model (dd_load, 98,202 checks); a shorter form of the same scenario in make ci (dd_load_short) | `make release` (dd_load), `make test` (dd_load_short) |
+| Latency | a record within 2,048 cycles after the bin that makes its run's ending output due has closed, sweep idle and port ready | 1,056 cycles worst over 496 records, counted from the edge at which the reference model's output was first due (dd_latency) | `make test` |
+| Detection | pulses at matched S/N 12 found at their trial, width and time, and no record at threshold 8 in 100,000 outputs of noise, in the model | 384 of 384 pulses over trials 0 to 63 and widths 1 to 32 found at trial +-1, width level +-1 and peak within the width; 0 records in 100,000 outputs of noise; the RTL matches the model bit for bit in every top-level test (dd_detection) | `make test` |
+| Commits | 1,000 random commits under the load with THRESH at its minimum, each epoch applied exactly at its boundary, no packet lost or counted twice | 1,000 commit commands under the load, every record and counter equal to the reference model (dd_commits, 2,155,518 checks); a shorter form in make ci (dd_commits_short) | `make release` (dd_commits), `make test` (dd_commits_short) |
+| Tests | every test passes | 30 tests pass, counted in the router's Tests row: 27 top-level tests, the tables unit test (1,464,098 checks), the sweep and store unit test (54,222 checks) and the detection test | `make test` |
+| Coverage | 90% of RTL lines and branches | 97.6% of lines (1,777 of 1,820) and 95.9% of branches (1,270 of 1,324), checkers, testbenches and the shared RAM wrapper excluded, from every top-level test and the sweep's unit test | `make coverage` (dd-coverage) |
+| Mutants | 30 one-line faults, at most 2 waived | 30 rows (M63 to M92): 27 killed, M69 and M87 proved equivalent by eqy, M84 waived | `make mutants` |
+| Protocol model | clean | bin ring, sweep and commit model 8,246,177 states (185 s), clean; its counterexample, a packet looked up before a re-base that started the new time base with H unset, is fixed in the specification and tested (dd_rebase_commit) | `make model` |
+| Clock, synthesis | 64 MHz at the slow corner | met by the synthesis estimate, 0.20 ns slack at 15.625 ns | `make synth-dd` |
+| Size, synthesis | | 211,443 cells, 37,805 registers (34,062 of them behind 4,323 clock gates), 12.86 mm2 including 45 SRAM macros (32 x 1P_4096x16, 2 x 1P_1024x16, 2 x 1P_256x32, 9 x 1P_256x64) | `make synth-dd` |
+
+The engine's figures per unit are listed below (`make synth-dd`).
+
+| Unit | Cells | Registers | Gated registers | Clock gates | SRAM macros | Area (mm2) |
+|---|---|---|---|---|---|---|
+| cpr_dd_ingress | 16,744 | 1,722 | 1,674 | 213 | 0 | 0.232 |
+| cpr_dd_tables | 63,353 | 10,608 | 10,523 | 1,322 | 4 | 1.276 |
+| cpr_dd_bins | 66,579 | 7,773 | 4,994 | 644 | 5 | 1.380 |
+| cpr_dd_store | 1,511 | 513 | 512 | 64 | 32 | 8.280 |
+| cpr_dd_sweep | 35,779 | 10,186 | 9,456 | 1,210 | 0 | 0.761 |
+| cpr_dd_search | 12,662 | 1,905 | 1,873 | 238 | 4 | 0.573 |
+| cpr_dd_report | 8,664 | 4,113 | 4,096 | 512 | 0 | 0.256 |
+| cpr_dd_ctrl | 5,931 | 985 | 934 | 120 | 0 | 0.098 |
+| top level | 220 | 0 | 0 | 0 | 0 | 0.002 |
+| Total | 211,443 | 37,805 | 34,062 | 4,323 | 45 | 12.86 |
+
+The engine has been synthesized and timed at the slow corner only. Its
+layout, equivalence, gate-level simulation, power and formal proofs have not
+been run, so it is not yet released. Every figure of this table was measured
+on the committed design.
+
 ## Known issues
 
 Each line is a failing or unbuilt item, a missed budget or a weakness found
 by a probe or by reasoning, with its reason.
+
+### make ci
+
+1. make ci is not shown to fit 90 minutes on 2 processors with the dedispersion engine in it. A run on 2 processors, beside runs on 8, was stopped after 59.7 minutes with 7 of 107 tests, 6 coverage builds and no mutant done, and the last run on 2 processors, before the engine joined, took 68.0 minutes. A simulation of the router or the weighting engine holds two job slots for its second thread, so on 2 processors one runs at a time.
+2. The run times of make ci were measured on a machine shared with other work, except run 7, and only runs 6 and 7 were made with the engine in make ci and finished, against the three runs on 8 processors and one on 2 that the measurement calls for. Both are within 2 minutes of the 25-minute budget.
 
 ### Router
 
@@ -322,3 +436,21 @@ by a probe or by reasoning, with its reason.
 16. The engine's routed netlist is proved equal to its RTL in two steps, through the synthesized netlist that the layout started from. A single step from the RTL to the routed netlist was undecided at its budget of 3,600 s.
 17. The engine's gate-level and power runs use a copy of the testbench without the counter deposits, so counter saturation is not run at gate level.
 18. KLayout DRC and LVS of the engine's GDS were not run.
+
+### Dedispersion engine
+
+1. The engine has no layout, equivalence check, gate-level simulation, power figure or formal proof yet, so it is not released. Its small build (16 channels, 4 trials, a 16-bin ring, widths to 4) lints and elaborates and is ready for the proofs.
+2. The synthesis estimate meets 64 MHz with 0.20 ns to spare, and several paths are near it: the APB path from a table operation to pslverr, the normalization's rounding shift, the missing-packet sum of a window push and the delay of a push in the bins, and the channel sum of the ingress. Pipelining for each is proposed in the Dedispersion Engine Microarchitecture, and none is applied. The 192-pin result buffer net of the sweep is left to layout to buffer.
+3. The unit testbenches of the tables and of the sweep hold models written by the designers of those units, not by the verification side. Both are also covered by the top-level tests against the reference model. The tables' unit testbench is left out of the coverage runs, because its Verilator build took more than 25 minutes.
+4. The bound checkers are left out of the coverage builds, because Verilator evaluates $stable and $past at the first clock tick against random start values, where the store's read-latency check fails. They run in every make test run.
+5. The compare decides outcomes that the specification leaves to timing (skips, restart points, commits that race a lookup) by searching up to 128 orders of the racing events. A log that needs more is reported as a failure, never as a pass. Counters read during a run are checked within windows of 4 or 64 cycles and exactly only in the final dump, and the interrupt line and IRQ_STATUS are only partly checked.
+6. The record latency is counted from the earliest edge at which the reference model finds the output due, which is at or after the closing of its last bin, so the figure is an upper bound. It is bounded against the target only in dd_latency.
+7. The search takes 520 cycles for the 64 trials of a pass, against the sweep's 512-cycle pass, so back-to-back passes with no stolen write cycle slow the sweep by 8 cycles each.
+8. The sweep merges events that the search cannot tell apart in its event queue, and the queue's bound of 12 entries is argued, asserted by its checker, and not proved. The tests rarely queue two events.
+9. The running means are kept eight channels to a RAM row, so that one read and one write serve a packet, which costs five 256 x 64 macros instead of one. A channel that is not primed reads back a mean of 0.
+10. cpr_fifo, cpr_table_copy and cpr_dd_header_check repeat the weighting engine's cpr_fdw_fifo, cpr_fdw_tables_copy and cpr_fdw_header_check line for line, so that the engine builds without the weighting engine's RTL. The weighting engine moves onto the shared modules at its next release, when its sign-off is rerun.
+11. Mutant M84 is waived without a proof (dv/mutants/waivers.txt): it changes which slope entries are cleared in each cycle of the clear after reset, which leaves every entry at zero before any read.
+12. The run of mutant M72 writes about 440 MB of assertion messages into its log.
+13. The Murphi model is cut down to fit five minutes (Dedispersion Engine Interface Specification, section 15.3): one packet a bin, a ring of 4 slots, 2 open bins, KLIM of 1, 7 headers and 2 commits a run, and no values, search or copy-back.
+14. A checker assertion of the bins (a_skip_floor_advances) failed once in dd_reset_traffic on an earlier version of the bins, at the first edge after a one-cycle reset with a commit armed, and has not failed in the runs since. Its cause was not found.
+15. Five of the nine throughput runs of make release (dd_throughput_0_0, 0_1, 1_1, 1_2 and 2_3, 17 of the 37 layouts) were stopped before their end, so the full-length throughput target is measured on 20 layouts. The compare of a full-length throughput run takes 20 to 35 minutes in the reference model.
