@@ -85,9 +85,11 @@ under every register setting. Tests and assertions check them directly.
 4. A late packet (behind its stream's head or at a position whose fill is
    decided) or a duplicate is dropped and counted, and never emitted.
 5. One stalled output cannot stop the others. A stalled output can occupy
-   only its own share of the buffer (output cap), and an input holds a packet
-   no longer than the admission bound. A packet still without a slot then is
-   dropped and counted as no slot. Its position is marked refused when it is
+   only its own share of the buffer (output cap). A packet whose stream or
+   output is at its cap is refused a slot at once, and an input holds a
+   packet that finds no free slot no longer than the admission bound. A
+   packet refused or still without a slot then is dropped and counted as no
+   slot. Its position is marked refused when it is
    in the window and free, and then leaves as a fill in its turn without
    waiting for the hole timeout (section 8.4).
 6. Between resets, every input packet is either sent exactly once or counted exactly once
@@ -127,9 +129,10 @@ A beat is taken in a cycle with tvalid and tready both high. tready may be
 high without tvalid. tready is low only while rst_n is low, while the input
 staging FIFO of that input is full, or on a header beat while four packets
 of that input are still open (checked, looked up, granted or drained). Only
-a run of very short malformed packets reaches the last case. An input whose packet has no slot yet
-therefore takes 16 payload beats and then holds tready low until a slot is
-granted or the admission bound ends (section 5). Early-dropped packets and the
+a run of very short malformed packets reaches the last case. An input whose
+packet waits for a free slot therefore takes 16 payload beats and then holds
+tready low until a slot is granted or the admission bound ends (section 5).
+A packet refused at a cap never holds its input. Early-dropped packets and the
 discarded rest of a malformed packet are taken at one beat per cycle.
 
 3.3 Packet outputs
@@ -318,16 +321,19 @@ in the update of G (section 6) even if the packet later turns out to be
 truncated, oversized or dropped. A packet dropped at any step is still framed,
 and its remaining beats are discarded up to tlast without a further count.
 
-A routed packet asks for a slot after its lookup. The admission bound
-(register ADMIT, in cycles) is counted from the cycle the header beat is
-taken. A packet with no slot granted within the bound is dropped, counted as
-no slot and sets the no slot cause. Its beats are discarded, and if it ends
+A routed packet asks for a slot after its lookup. When its stream is at the
+stream cap or its output at the output cap in the cycle of its request, the
+packet is refused at once (section 11). Otherwise it waits for a free slot
+within the admission bound (register ADMIT, in cycles, at least 64), which
+is counted from the cycle the header beat is taken. A packet refused at a
+cap, or with no slot granted within the bound, is dropped, counted as no
+slot and sets the no slot cause. Its beats are discarded, and if it ends
 correctly it is still committed to its stream, without a slot, so that the
 stream classifies it (section 8.1). When its row would be held, its position
 is marked refused and leaves as a fill in its turn, without waiting for the
-hole timeout (section 8.4). A bound shorter than the lookup latency leaves no time for a
-grant, so every routed packet is then dropped. A packet that has a slot and
-ends correctly is committed to its stream (section 8).
+hole timeout (section 8.4). The least bound of 64 cycles leaves time for the
+lookup and for a grant of a free slot to every input. A packet that has a
+slot and ends correctly is committed to its stream (section 8).
 
 6 Station sequence
 ==================
@@ -506,9 +512,9 @@ ready again. The packets displaced behind the last overrun of a stream
 arrive within 6 slices and are late, which ends by t_1 + 6 P_s (68,997
 cycles).
 
-Refusals. A packet is refused a slot only when, through its whole admission
-bound, its stream is at STREAM_CAP, its output at OUTPUT_CAP, or no slot is
-free. Once no packet overruns, a stream k holds slots only for positions
+Refusals. A packet is refused a slot only when its stream is at STREAM_CAP
+or its output at OUTPUT_CAP at its request, or when no slot is free through
+its whole admission bound. Once no packet overruns, a stream k holds slots only for positions
 from NE_k to n_k, the newest sequence of k looked up, a_k + 1 of them with
 a_k = n_k - NE_k, one of which is the position of the requesting packet when
 it is of that stream. The slots of the output, the requesting packet's
@@ -551,7 +557,7 @@ are:
    part, and the bound holds at every T from 1 to 1,000 ticks and every L
    from 4 to 16.
 6. ADMIT is at least 64 cycles, so that a packet that finds a slot free is
-   granted it within its admission bound.
+   granted it within its admission bound. The register accepts no less.
 
 At the reset caps every condition holds, so the reset values are kept. A run
 of the review_r5_stall scenario at L = J = 4, T = 100 and the reset caps
@@ -862,7 +868,9 @@ being read     released to an output               last beat read, or discarded
 =============  ==================================  =====================================
 
 A grant needs a free slot, the stream of the packet below the stream cap and
-its output port below the output cap. The counts are kept from the owner of
+its output port below the output cap. A request whose stream or output is at
+its cap is refused in the same cycle, and a request below both caps that
+finds no free slot waits for one, within the admission bound (section 5). The counts are kept from the owner of
 each slot (stream and output of its packet), incremented at the grant and
 decremented when the slot returns to the free list. Requests from the inputs
 are served round-robin, at most one grant per cycle. Lowering a cap stops
@@ -910,14 +918,15 @@ header checksum, version or size bad       input            malformed
 truncated, oversized or partial tkeep      input            malformed
 entry not valid                            lookup           unrouted
 more than J ahead of G                     lookup           sequence error
-no slot within the admission bound         input            no slot
+at a cap, or no slot within ADMIT          input            no slot
 behind NE, or at a decided position        lookup, commit   late
 position already held or refused           lookup, commit   duplicate
 beyond the window                          commit           overrun
 released to a disabled output              output           discarded
 =========================================  ===============  ===========
 
-A packet without a slot is counted when its admission bound ends. Its
+A packet without a slot is counted when it is refused at a cap or its
+admission bound ends. Its
 classification at commit (section 8.1) adds no count, so the late, duplicate
 and overrun counters count only packets that were not counted as no slot.
 The discarded counter also counts fills discarded at a disabled output. The
@@ -968,7 +977,7 @@ Address  Name            Access          Reset            Fields
 0x00C    LAG             RW, locked      0x00000004       [4:0] L
 0x010    TIMEOUT         RW              0x00000064       [9:0] T in ticks
 0x014    JUMP            RW              0x00000004       [4:0] J
-0x018    ADMIT           RW              0x00000400       [15:0] admission bound in cycles
+0x018    ADMIT           RW              0x00000400       [15:0] admission bound in cycles, 64 to 65,535
 0x01C    STREAM_CAP      RW              0x00000010       [8:0] slots per stream
 0x020    OUTPUT_CAP      RW              0x00000060       [8:0] slots per output
 0x024    STALL_LIMIT     RW              0x00001000       [19:0] cycles
@@ -1018,7 +1027,7 @@ i   Counter           Counts
 0   malformed         malformed packets
 1   unrouted          headers whose entry is not valid
 2   sequence error    headers more than J ahead of G
-3   no slot           packets without a slot within the admission bound
+3   no slot           packets refused at a cap or without a slot within ADMIT
 4   late              late packets with a slot or dropped at lookup
 5   duplicate         duplicate packets with a slot or dropped at lookup
 6   overrun           packets with a slot beyond the window
@@ -1046,7 +1055,7 @@ below gets pslverr and changes nothing. Such refusals are not counted.
   change the meaning of state already held.
 - RUN with size code 3, TICK below 2, LAG outside 1 to 16 or below J, TIMEOUT
   outside 1 to 1000, JUMP outside 1 to L, STREAM_CAP or OUTPUT_CAP of 0 or
-  above 256 are out of range.
+  above 256, and ADMIT below 64 are out of range.
 - A write to a read-only register (ID, STATUS, STATION_SEQ, ARMED_BOUNDARY,
   OUTPUT_STALL, an active entry) gets pslverr.
 - An address that is not in the map reads 0 and writes nothing, both with

@@ -171,6 +171,7 @@ module cpr_buffer
   user_flags_t request_flags [NUM_PORTS];
   logic        grant         [NUM_PORTS];
   slot_t       grant_slot    [NUM_PORTS];
+  logic        refuse        [NUM_PORTS];
   logic        free_valid    [NUM_PORTS];
   logic        free_ready    [NUM_PORTS];
   slot_t       free_slot     [NUM_PORTS];
@@ -184,6 +185,7 @@ module cpr_buffer
     assign request_flags[port]   = slot[port].req_flags;
     assign slot[port].grant      = grant[port];
     assign slot[port].grant_slot = grant_slot[port];
+    assign slot[port].refuse     = refuse[port];
 
     assign free_valid[port]      = read[port].free_valid;
     assign free_slot[port]       = read[port].free_slot;
@@ -207,6 +209,7 @@ module cpr_buffer
       .req_flags   (request_flags),
       .grant       (grant),
       .grant_slot  (grant_slot),
+      .refuse      (refuse),
       .done_valid  (done_valid),
       .done_release(done_release),
       .done_slot   (done_slot),

@@ -20,6 +20,7 @@ module cpr_buffer_freelist
     input  user_flags_t req_flags [NUM_PORTS],
     output logic        grant     [NUM_PORTS],
     output slot_t       grant_slot[NUM_PORTS],
+    output logic        refuse    [NUM_PORTS],
 
     input logic                         done_valid  [NUM_PORTS],
     input logic                         done_release[NUM_PORTS],
@@ -67,6 +68,7 @@ module cpr_buffer_freelist
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
+  logic          [NUM_PORTS-1:0] below_caps;
   logic          [NUM_PORTS-1:0] eligible;
   logic                          grant_any;
   port_index_t                   winner;
@@ -76,9 +78,9 @@ module cpr_buffer_freelist
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      eligible[port] = req_valid[port] &&
-          (stream_count[stream_index_t'(req_stream[port])] < stream_cap) &&
-          (output_count[port_index_t'(req_port[port])] < output_cap);
+      below_caps[port] = (stream_count[stream_index_t'(req_stream[port])] < stream_cap) &&
+                         (output_count[port_index_t'(req_port[port])] < output_cap);
+      eligible[port]   = req_valid[port] && below_caps[port];
     end
   end
 
@@ -96,9 +98,13 @@ module cpr_buffer_freelist
   assign grant_stream = stream_index_t'(req_stream[winner]);
   assign grant_output = port_index_t'(req_port[winner]);
 
+  // A request at its stream or output cap is refused at once. Waiting for
+  // the cap would hold the input, and every packet behind it, for the whole
+  // admission bound, so only a request short of a free slot waits.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_grant
     assign grant[port]      = grant_any && (winner == port_index_t'(port));
     assign grant_slot[port] = SLOT_BITS'(candidate);
+    assign refuse[port]     = rst_n && req_valid[port] && !below_caps[port];
   end
 
   always_ff @(posedge clk) begin

@@ -203,6 +203,7 @@ module cpr_ctrl
         end
         REG_TIMEOUT:    write_refused = (merged[9:0] == '0) || (merged[9:0] > 10'(TIMEOUT_MAX));
         REG_JUMP:       write_refused = (merged[4:0] == '0) || (merged[4:0] > lag_q);
+        REG_ADMIT:      write_refused = merged[15:0] < 16'(ADMIT_MIN);
         REG_STREAM_CAP: write_refused = (merged[8:0] == '0) || (merged[8:0] > CAP_MAX);
         REG_OUTPUT_CAP: write_refused = (merged[8:0] == '0) || (merged[8:0] > CAP_MAX);
         default:        write_refused = 1'b0;

@@ -134,6 +134,7 @@ module cpr_ingress
   age_t                               record_age          [RING_DEPTH];
   logic            [  RING_DEPTH-1:0] record_expired;
   logic                               admission_expired;
+  logic                               slot_refused;
   logic                               slot_granted;
   logic                               slot_done;
 
@@ -381,15 +382,17 @@ module cpr_ingress
   // ---------------------------------------------------------------------------
   // Every record is aged each cycle from its stamp, so the age is right from
   // the cycle a record is first used. The ages do not depend on the grant, so
-  // the path through the buffer's arbiter ends at the slot pointer.
+  // the path through the buffer's arbiter ends at the slot pointer. A request
+  // refused at a cap ends its admission as the expired bound does.
   assign slot_index = slot_pointer[RING_BITS-1:0];
   assign slot_pending = slot_pointer != lookup_pointer;
-  assign admission_expired = record_expired[slot_index];
+  assign admission_expired = record_expired[slot_index] || slot_refused;
   assign slot_granted = slot.req_valid && slot.grant;
   assign slot_done         = slot_pending && (!ring[slot_index].routed || slot_granted || admission_expired);
   assign slot_pointer_next = slot_pointer + ring_pointer_t'(slot_done);
 
-  assign slot.req_valid = rst_n && slot_pending && ring[slot_index].routed && !admission_expired;
+  assign slot.req_valid = rst_n && slot_pending && ring[slot_index].routed && !record_expired[slot_index];
+  assign slot_refused = slot.req_valid && slot.refuse;
   assign slot.req_stream = ring[slot_index].stream;
   assign slot.req_port = ring[slot_index].port;
   assign slot.req_flags = ring[slot_index].user_flags;

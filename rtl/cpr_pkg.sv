@@ -239,6 +239,7 @@ package cpr_pkg;
   localparam logic [19:0] CFG_STALL_RESET = 20'd4096;
   localparam int LAG_MAX = 16;
   localparam int TIMEOUT_MAX = 1000;
+  localparam int ADMIT_MIN = 64;
 
   // G resynchronisation after a run of sequence errors
   localparam int RESYNC_HEADERS = 4;

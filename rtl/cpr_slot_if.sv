@@ -2,9 +2,10 @@
 // cpr_slot_if.sv : ingress slot request to buffer free list
 // =============================================================================
 
-// The request is held until granted or withdrawn. grant is high only in a
-// cycle with req_valid high, and the slot in grant_slot then belongs to the
-// ingress.
+// The request is held until granted, refused or withdrawn. grant and refuse
+// are high only in a cycle with req_valid high, never together. After grant
+// the slot in grant_slot belongs to the ingress, and after refuse the packet
+// has no slot.
 interface cpr_slot_if;
   import cpr_pkg::*;
 
@@ -14,6 +15,7 @@ interface cpr_slot_if;
   user_flags_t req_flags;
   logic        grant;
   slot_t       grant_slot;
+  logic        refuse;
 
   modport ingress(
       output req_valid,
@@ -21,7 +23,8 @@ interface cpr_slot_if;
       output req_port,
       output req_flags,
       input grant,
-      input grant_slot
+      input grant_slot,
+      input refuse
   );
 
   modport buffer(
@@ -30,7 +33,8 @@ interface cpr_slot_if;
       input req_port,
       input req_flags,
       output grant,
-      output grant_slot
+      output grant_slot,
+      output refuse
   );
 
   modport monitor(
@@ -39,6 +43,7 @@ interface cpr_slot_if;
       input req_port,
       input req_flags,
       input grant,
-      input grant_slot
+      input grant_slot,
+      input refuse
   );
 endinterface
