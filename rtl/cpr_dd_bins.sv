@@ -226,7 +226,7 @@ module cpr_dd_bins
   assign packet_entry = entry_t'(head_q.seq);
   assign packet_lane = LANE_BITS'(head_q.base);
   assign packet_block = BLOCK_BITS'(head_q.base >> LANE_BITS);
-  assign packet_mask = PACKET_CHANNELS'(((1 << cfg.channels_log2) - 1) << packet_lane);
+  assign packet_mask = PACKET_CHANNELS'(((1 << (1 << cfg.channels_log2)) - 1) << packet_lane);
   assign packet_written = push ? '0 : base_written[packet_entry];
   assign packet_channels = channels_t'(packet_mask) << (PACKET_CHANNELS * packet_block);
   assign packet_count = push ? '0 : base_count[packet_entry];
