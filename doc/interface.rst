@@ -450,7 +450,14 @@ one fill per slice, T after each.
 7.4 Recovery behind a stalled output
 ------------------------------------
 
-While an output is stalled the heads of its streams stop and G moves on.
+An output whose wire has stopped still takes releases, fills included, until
+it holds 19 released packets that have not left: the one on the wire, up to
+16 in its output FIFO and 2 in its queue of answered releases. A fill takes
+one entry of the output FIFO and a real packet takes one for its header and
+one for each payload beat read, so 19 is a bound, reached when the 16
+packets behind the one on the wire are fills. With real packets alone the
+output holds fewer, for example 3 when its wire stops at the header of a
+1,024-byte packet. The heads of its streams then stop and G moves on.
 Every packet of such a stream that arrives W or more positions past its head
 overruns, with or without a slot, so F follows the newest arrivals. Packets
 inside the window take slots up to the caps, and those refused a slot mark
@@ -731,8 +738,11 @@ refused, or NE when none is. When a commit is armed and k is attached in the
 active copy but not in the shadow copy (detaching), P is at least B. Every
 free position below P is decided, so holes leave as fills without waiting for
 T, refused positions below P leave as fills as they always do, and the flush
-is done when NE reaches P. STATUS.flush is set while the flush runs. A completed
-flush counts in the flushes counter. The other streams run on unchanged.
+is done when NE reaches P, that is when every position below P has been
+released. Behind a stalled output this can be before their packets and fills
+have left (section 7.4). STATUS.flush is set while the flush runs. A
+completed flush counts in the flushes counter. The other streams run on
+unchanged.
 
 A flush is refused when a flush is running, when k >= NUM_STREAMS, or when k
 is attached neither in the active copy nor, with a commit armed, in the
@@ -902,9 +912,13 @@ requests it, so a release requested while the bit was low is discarded and
 counted even when its answer arrives after the bit has gone high again. An
 answer follows its request within 16 cycles.
 
-An output is stalled while tvalid has been high and tready low for more than
-STALL_LIMIT consecutive cycles. OUTPUT_STALL follows this condition, and the
-output stall cause is set when it begins.
+An output is stalled in a cycle when tvalid is high and tready low in that
+cycle and in each of the STALL_LIMIT cycles before it. Its bit of
+OUTPUT_STALL follows this condition exactly one cycle late. The bit rises in
+the cycle after the first cycle in which the condition holds and falls in
+the cycle after the first cycle in which it no longer holds. The output stall
+cause is set when the bit rises, so IRQ_STATUS shows it, and irq with it when
+it is enabled, from two cycles after the condition begins.
 
 13 Drop causes and counters
 ===========================

@@ -319,12 +319,19 @@ last beat taken to commit                   1 to 24           stream pipeline ar
 APB completion to effect                    0 to 6            command acceptance
 fill decision after t_due + T x TICK        0 to 128          specification of the fill decision
 release before the first output beat        3 or more         release, read and header build
-release ahead of the first output beat      3 packets and 40  descriptor queue and output FIFO of the egress
-                                            ready cycles      (Campobasso-PR Microarchitecture, section 6)
+release ahead of the first output beat      3 packets and 40  descriptor queue and output FIFO of the egress,
+                                            ready cycles      with real packets (Campobasso-PR
+                                                              Microarchitecture, section 5)
 overrun commit to the decisions below F     0 to 8            stream pipeline
 table clear after reset                     1,024 +/- 32      specification of the table clear
 copy-back per dirty entry                   up to 4           single-port table RAM
 ==========================================  ================  =============================================
+
+Fills take one entry of the output FIFO each, so behind queued fills a
+release can run up to 18 packets ahead of its first output beat
+(Campobasso-PR Interface Specification, section 7.4). The window does not
+cover this, and where fills queue at an output the scoreboard can take a
+packet as surely overrun when it was not.
 
 Slot occupancy is bounded from the log. A packet holds its slot from its
 lookup until the last beat of its output, or until its commit when it is
@@ -602,14 +609,16 @@ none at the ports, allowed by the timing windows                0               
 
 A packet is beyond the window when its position is W or more past the first
 position of its stream whose first output beat comes later than two packets
-and 32 cycles after the packet's latest commit. A release can run ahead of
-its output beats by the packet on the wire and the one being read, as the
-descriptor queue of the egress holds two (Campobasso-PR Microarchitecture,
-section 6). A cap is reached when the packets later sent on the output or
-stream fill it, each counted from its last input beat until 32 ready cycles
-before its last output beat, which covers the output FIFO and the read
-pipeline. A position is decided when its expiry window or the fill sent for
-it precedes the commit.
+and 32 cycles after the packet's latest commit. The compare assumes that a
+release runs ahead of its output beats by no more than the packet on the
+wire and the one being read. Fills queued at an output take one entry of
+its output FIFO each, so behind them a release can run up to 18 packets
+ahead (Campobasso-PR Interface Specification, section 7.4), and a drop that
+the compare takes as beyond the window is then not surely an overrun. A cap
+is reached when the packets later sent on the output or stream fill it, each
+counted from its last input beat until 32 ready cycles before its last output
+beat, which covers the output FIFO and the read pipeline. A position is
+decided when its expiry window or the fill sent for it precedes the commit.
 
 6 Cover Points
 ==============
