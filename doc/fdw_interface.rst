@@ -98,9 +98,9 @@ s_axis_tlast     in         1      last beat of the packet
 s_axis_tready is a register output and never depends on m_axis_tready in the
 same cycle. While the output is ready it stays high, so the input takes one
 beat in every cycle, with two exceptions: the completion of a truncated
-or stopped packet (sections 5.2 and 5.4) can hold tready low for up to
-P + 2 cycles, and tready falls when the output has been stalled long enough
-to fill the data FIFO.
+packet, whether or not it is dropped, or of a stopped packet (sections 5.2
+to 5.4) can hold tready low for up to P + 2 cycles, and tready falls when
+the output has been stalled long enough to fill the data FIFO.
 
 3.3 Packet output
 -----------------
@@ -156,11 +156,12 @@ first accesses after reset take wait states (section 9).
 
 The interrupt is one level output.
 
-======  =========  ================================================
+======  =========  ==================================================
 Port    Direction  Meaning
-======  =========  ================================================
-irq     out        high while any enabled cause is set, registered
-======  =========  ================================================
+======  =========  ==================================================
+irq     out        OR over IRQ_STATUS AND IRQ_ENABLE, from a register
+                   (section 8.2)
+======  =========  ==================================================
 
 4 Packet format
 ===============
@@ -557,7 +558,9 @@ commit is in progress or a packet is held
 locked write and a header taken on one edge            write accepted, the header uses the new value
 LAG, JUMP or IDLE write at any time                    applies to lookups at later edges
 idle count reaching IDLE and a lookup on one edge      lookup first, no retirement
-output stalled across a retirement                     swap waits for the stalled packet
+output stalled across a retirement                     swap waits until the stalled packet's
+                                                       last payload beat has entered the weight
+                                                       path (section 7.4)
 event and W1C of its cause in one cycle                cause stays set
 event and write clear of its counter in one cycle      counter reads 0, the event is lost
 =====================================================  =========================================
@@ -600,8 +603,11 @@ counted as malformed and also leave, and packets with a range error leave.
 -------------
 
 IRQ_STATUS holds ten sticky causes, set by the events below and cleared by
-writing 1 to their bits. irq is high in the cycle after any cause is set with
-its IRQ_ENABLE bit set.
+writing 1 to their bits. irq is a register output. In every cycle out of
+reset it equals the OR over IRQ_STATUS AND IRQ_ENABLE, bit by bit, as the
+two registers stand in that cycle. It therefore rises in the cycle in which
+a read would first show an enabled cause set, and falls in the cycle in
+which a read would first show none.
 
 ===  ==============  ============================================
 Bit  Cause           Set by
