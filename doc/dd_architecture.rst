@@ -432,6 +432,9 @@ packet's last channel at stage 5, C + 4 cycles after the cycle of its first
 gain read. A
 restart marks every channel in the pipeline stale, so its mean and its row
 are dropped. Primed bits are flip-flops, cleared at reset and at a restart.
+The saturated event of stage 5 is not masked by the stale mark. A channel
+whose stage 2 comes after a restart finds its primed bit clear and primes
+with D = 0, so it counts only for a saturated power.
 Means are read over APB through the working row when it holds the channel,
 because the RAM copy of that row is older.
 

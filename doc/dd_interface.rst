@@ -159,11 +159,12 @@ take wait states (section 12.3).
 
 The interrupt is one level output.
 
-======  =========  ================================================
+======  =========  ==================================================
 Port    Direction  Meaning
-======  =========  ================================================
-irq     out        high while any enabled cause is set, registered
-======  =========  ================================================
+======  =========  ==================================================
+irq     out        OR over IRQ_STATUS AND IRQ_ENABLE, from a register
+                   (section 11.2)
+======  =========  ==================================================
 
 4 Packet format
 ===============
@@ -495,7 +496,8 @@ pending or in any bin after it, makes the channel not restartable, and
 restarts its mean when its restart bit is set. No channel is restartable
 after reset. A gain of 0 gives x = 0, and the mean still moves. A fill
 touches no mean. A value whose power was saturated (section 6) or whose x was
-clipped is counted once as saturated.
+clipped is counted once as saturated. A restart can end the normalization of
+a taken packet before its last channel (section 8.5).
 
 8.4 Store and slot clears
 -------------------------
@@ -527,6 +529,15 @@ unset, every primed bit clears, and due outputs are discarded (section 9.3).
 The runs of the search end with records (section 10.2). Packets judged after
 the restart belong to the new time base, and the next packet taken sets the
 origin. While CONTROL.enable is 0 every packet is disabled.
+
+The channels of a taken packet are normalized one per edge in the order
+ch = 0 to C - 1, channel ch at edge 4 + ch after the verdict. A restart at
+one of the C + 2 edges after the verdict therefore ends the packet's
+normalization. The channels normalized at the restart edge or before it are
+counted as usual. Every later channel finds its primed bit clear, so its x
+is not clipped, and it is counted as saturated only when its power was
+saturated. The restart discards the packet's bin and every mean, so nothing
+else differs.
 
 9 Dedispersion
 ==============
@@ -664,10 +675,10 @@ Every record clears the skipped bit of its trial.
 -------------------
 
 Records leave in the order of the output, skip or restart at which they were
-made, and trials ascend within it. They wait in a FIFO of 32 records. A
-record made while the FIFO is full is dropped, counted and sets the record
-dropped cause. A record that enters the FIFO is counted and sets the record
-available cause.
+made, and trials ascend within it. They wait in a FIFO of 32 records, the
+one presented on m_axis included. A record made while the FIFO is full is
+dropped, counted and sets the record dropped cause. A record that enters the
+FIFO is counted and sets the record available cause.
 
 11 Counters and interrupt
 =========================
@@ -711,8 +722,11 @@ to 8.
 --------------
 
 IRQ_STATUS holds fourteen sticky causes, set by the events below and cleared
-by writing 1 to their bits. irq is high in the cycle after any cause is set
-with its IRQ_ENABLE bit set.
+by writing 1 to their bits. irq is a register output. In every cycle out of
+reset it equals the OR over IRQ_STATUS AND IRQ_ENABLE, bit by bit, as the
+two registers stand in that cycle. It therefore rises in the cycle in which
+a read would first show an enabled cause set, and falls in the cycle in
+which a read would first show none.
 
 ===  ================  ============================================
 Bit  Cause             Set by

@@ -436,6 +436,12 @@ The following is not checked:
   check them, and it does not check IRQ_STATUS reads. The causes are checked
   only by the assertions of the control unit's checker.
 - The figures of section 14 other than tready, as section 4 states.
+- The normalization cut by a restart. The model counts every saturated or
+  clipped value of a taken packet at its verdict, while the engine does not
+  clip the channels that a restart in the C + 2 edges after the verdict
+  leaves unnormalized (Campobasso-PR Dedispersion Engine Interface
+  Specification, section 8.5). A clipped value cut in this way would be
+  reported as a counter mismatch.
 - The verdict edge. The model judges every packet at its hand-over edge and
   ignores the wait in the verdict queue, and the counters allow 64 edges for
   it. A verdict queue that delays packets by more than that, or reorders
