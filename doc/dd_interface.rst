@@ -284,7 +284,9 @@ stopped packet, so a tail that comes after a reset is taken as a new packet
 whose first beat is a header.
 
 INPUT_STOP = 0 turns the limit off. A write of INPUT_STOP takes effect at the
-edge after it completes and does not restart the count of an open packet.
+edge after it completes and does not restart the count of an open packet. If
+the count already equals or exceeds the new limit, the packet is stopped at
+the end of its next waiting cycle. The count saturates at 65,535.
 
 6 Detection
 ===========

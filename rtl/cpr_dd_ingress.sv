@@ -120,7 +120,7 @@ module cpr_dd_ingress
       wait_count <= '0;
     end else if (frame_state != FRAME_PAYLOAD || beat_taken || stop) begin
       wait_count <= '0;
-    end else if (waiting) begin
+    end else if (waiting && wait_count != '1) begin
       wait_count <= wait_count + 1'b1;
     end
   end
