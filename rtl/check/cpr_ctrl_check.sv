@@ -128,7 +128,9 @@ module cpr_ctrl_check
   // Configuration
   // ---------------------------------------------------------------------------
   a_locked_while_attached :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
       locked_open
   ) |-> $stable(
       cfg.size_code

@@ -100,8 +100,9 @@ module cpr_dd_bins_check
   ));
 
   a_verdict_after_judge :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (taken || fill || late || duplicate || disabled_verdict) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (taken || fill || late || duplicate || disabled_verdict) |-> $past(
       judge
   ));
 
@@ -133,6 +134,8 @@ module cpr_dd_bins_check
 
   a_newest_advances :
   assert property (@(posedge clk) disable iff (!rst_n || restart) $past(
+      rst_n
+  ) && $past(
       running
   ) && running && !$past(
       restart
@@ -143,6 +146,8 @@ module cpr_dd_bins_check
   // The walker takes the origin one cycle after running rises
   a_cleared_behind_newest :
   assert property (@(posedge clk) disable iff (!rst_n || restart) $past(
+      rst_n
+  ) && $past(
       running
   ) && running |-> seq_diff(
       cleared, newest

@@ -70,6 +70,17 @@ module cpr_dd_tables_check
 
   localparam int CLEAR_CYCLES = MAP_ENTRIES;
 
+  // Cycles since reset, so that $past never looks across a reset
+  int unsigned cycles_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 0;
+    end else if (cycles_since_reset < LOOKUP_LATENCY) begin
+      cycles_since_reset <= cycles_since_reset + 1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Latency and the clear after reset
   // ---------------------------------------------------------------------------
@@ -77,12 +88,15 @@ module cpr_dd_tables_check
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##LOOKUP_LATENCY rsp_valid);
 
   a_lookup_response_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> cycles_since_reset >= LOOKUP_LATENCY && $past(
       req_valid, LOOKUP_LATENCY
   ));
 
   a_clear_length :
-  assert property (@(posedge clk) $rose(rst_n) |-> !cleared [* CLEAR_CYCLES] ##1 cleared);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) |-> !cleared [* CLEAR_CYCLES] ##1 cleared);
 
   a_cleared_stays :
   assert property (@(posedge clk) disable iff (!rst_n) cleared |=> cleared);
@@ -153,7 +167,8 @@ module cpr_dd_tables_check
 
   a_response_counted_as_looked_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_result == LOOKUP_ACCEPTED |-> rsp_counted == $past(
+      rsp_valid && rsp_result == LOOKUP_ACCEPTED && cycles_since_reset >= LOOKUP_LATENCY
+      |-> rsp_counted == $past(
       lookup_counted, LOOKUP_LATENCY
   ));
 

@@ -113,7 +113,9 @@ module cpr_fdw_egress_check
       tvalid && expect_header |-> first_beat_ready);
 
   a_gap_free_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_open && mark[out_slot] && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && out_open && mark[out_slot] && $past(
       tready
   ) |-> tvalid);
 

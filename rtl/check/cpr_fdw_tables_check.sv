@@ -67,6 +67,7 @@ module cpr_fdw_tables_check
 );
 
   localparam int CLEAR_CYCLES = MAP_ENTRIES;
+  localparam int HISTORY = (LOOKUP_LATENCY > MODEL_LATENCY) ? LOOKUP_LATENCY : MODEL_LATENCY;
 
   logic command_far;
   logic idle_restart;
@@ -78,6 +79,17 @@ module cpr_fdw_tables_check
   assign idle_restart = req_valid && !lookup_seq_error;
   assign model_index_high = access_model && (access_index >= MAP_INDEX_BITS'(ANTENNAS));
 
+  // Cycles since reset, so that $past never looks across a reset
+  int unsigned cycles_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 0;
+    end else if (cycles_since_reset < HISTORY) begin
+      cycles_since_reset <= cycles_since_reset + 1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Latencies
   // ---------------------------------------------------------------------------
@@ -85,7 +97,8 @@ module cpr_fdw_tables_check
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##LOOKUP_LATENCY rsp_valid);
 
   a_lookup_response_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> cycles_since_reset >= LOOKUP_LATENCY && $past(
       req_valid, LOOKUP_LATENCY
   ));
 
@@ -94,7 +107,8 @@ module cpr_fdw_tables_check
       model_read |-> ##MODEL_LATENCY model_entry_valid);
 
   a_model_entry_has_read :
-  assert property (@(posedge clk) disable iff (!rst_n) model_entry_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_entry_valid |-> cycles_since_reset >= MODEL_LATENCY && $past(
       model_read, MODEL_LATENCY
   ));
 
@@ -102,7 +116,9 @@ module cpr_fdw_tables_check
   // Clear after reset
   // ---------------------------------------------------------------------------
   a_clear_length :
-  assert property (@(posedge clk) $rose(rst_n) |-> !cleared [* CLEAR_CYCLES] ##1 cleared);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) |-> !cleared [* CLEAR_CYCLES] ##1 cleared);
 
   a_cleared_stays :
   assert property (@(posedge clk) disable iff (!rst_n) cleared |=> cleared);

@@ -124,8 +124,10 @@ module cpr_fdw_top_check
       lookup_seqs.delete();
       out_epochs.delete();
       out_seqs.delete();
-      open_packets_q <= '{0, 0};
-      flight_q       <= '{0, 0};
+      open_packets_q  <= '{0, 0};
+      flight_q        <= '{0, 0};
+      reading_copy_q  <= 1'b0;
+      reading_epoch_q <= '0;
     end else begin
       if (lookup_valid) begin
         lookup_seqs.push_back(lookup_seq);
@@ -188,7 +190,9 @@ module cpr_fdw_top_check
       swap |-> (open_packets_q[active] == 0) && !(lookup_counted && (lookup_copy == active)));
 
   a_epoch_moves_with_active :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       active
   ) |-> (epoch == $past(
       epoch

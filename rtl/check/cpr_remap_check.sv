@@ -46,6 +46,17 @@ module cpr_remap_check
   localparam int CLEAR_CYCLES = TABLE_ENTRIES;
   localparam int LOOKUP_LATENCY = 3;
 
+  // Edges since the release of reset, so that no history is taken across it
+  int unsigned cycles_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 0;
+    end else if (cycles_since_reset < CLEAR_CYCLES + LOOKUP_LATENCY + 1) begin
+      cycles_since_reset <= cycles_since_reset + 1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Lookup handshake
   // ---------------------------------------------------------------------------
@@ -64,7 +75,8 @@ module cpr_remap_check
         req_valid[port] && req_ready[port] |-> ##LOOKUP_LATENCY rsp_valid[port]);
 
     a_response_requested :
-    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid[port] |-> cycles_since_reset >= LOOKUP_LATENCY && $past(
         req_valid[port] && req_ready[port], LOOKUP_LATENCY
     ));
   end
@@ -72,16 +84,6 @@ module cpr_remap_check
   // ---------------------------------------------------------------------------
   // Table clear
   // ---------------------------------------------------------------------------
-  int unsigned cycles_since_reset;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cycles_since_reset <= 0;
-    end else if (cycles_since_reset < CLEAR_CYCLES + LOOKUP_LATENCY + 1) begin
-      cycles_since_reset <= cycles_since_reset + 1;
-    end
-  end
-
   a_clear_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       clearing == (cycles_since_reset < CLEAR_CYCLES));
@@ -115,16 +117,23 @@ module cpr_remap_check
   assert property (@(posedge clk) disable iff (!rst_n) retire_swap |-> armed);
 
   a_retire_after_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_swap |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_swap |-> (cycles_since_reset >= 1 && $past(
       retire_ready, 1
-  ) || $past(
+  )) || (cycles_since_reset >= 2 && $past(
       retire_ready, 2
-  ) || $past(
+  )) || (cycles_since_reset >= 3 && $past(
       retire_ready, 3
-  ));
+  )));
 
   a_boundary_stable_while_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) armed && $past(armed) |-> $stable(boundary));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && armed && $past(
+      armed
+  ) |-> $stable(
+      boundary
+  ));
 
   a_one_answer_per_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_accepted && commit_refused));
@@ -146,17 +155,21 @@ module cpr_remap_check
       commit_accepted || commit_refused |-> commit_outstanding);
 
   a_done_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> !commit_idle || $past(
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> !commit_idle || ($past(
+      rst_n
+  ) && ($past(
       retire_swap
   ) || $past(
       copying
-  ));
+  ))));
 
   // ---------------------------------------------------------------------------
   // Station sequence
   // ---------------------------------------------------------------------------
   a_g_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) g_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && g_valid && $past(
       g_valid
   ) && !$past(
       arm && rebase
@@ -165,7 +178,7 @@ module cpr_remap_check
   ));
 
   a_g_stays_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(g_valid) |-> g_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(g_valid) |-> g_valid);
 
   // ---------------------------------------------------------------------------
   // Table copies and records
@@ -210,7 +223,11 @@ module cpr_remap_check
   assert property (@(posedge clk) disable iff (!rst_n) !active_duplicate);
 
   a_shadow_stable_while_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) armed |-> $stable(shadow_flat));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && armed |-> $stable(
+      shadow_flat
+  ));
 
   // ---------------------------------------------------------------------------
   // Entries per stream in the shadow copy
