@@ -17,6 +17,7 @@ bind cpr_buffer cpr_buffer_check #(
     .request_port    (request_port),
     .grant           (grant),
     .grant_slot      (grant_slot),
+    .refuse          (refuse),
     .write_bank_write(write_bank_write),
     .write_bank      (write_bank),
     .write_address   (write_address),

@@ -20,6 +20,7 @@ module cpr_buffer_check
     input port_t   request_port  [NUM_PORTS],
     input logic    grant         [NUM_PORTS],
     input slot_t   grant_slot    [NUM_PORTS],
+    input logic    refuse        [NUM_PORTS],
 
     input logic                            write_bank_write[NUM_PORTS],
     input bank_t                           write_bank      [NUM_PORTS],
@@ -254,6 +255,28 @@ module cpr_buffer_check
     assert property (@(posedge clk) disable iff (!rst_n)
       grant[port] |->
         model_output_count[port_index_t'(request_port[port])] < 32'(output_cap));
+
+    // -------------------------------------------------------------------------
+    // Refusals
+    // -------------------------------------------------------------------------
+    logic at_cap;
+
+    assign at_cap =
+        (model_stream_count[stream_index_t'(request_stream[port])] >= 32'(stream_cap)) ||
+        (model_output_count[port_index_t'(request_port[port])] >= 32'(output_cap));
+
+    a_refuse_reset :
+    assert property (@(posedge clk) !rst_n |-> !refuse[port]);
+
+    a_refuse_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) refuse[port] |-> request_valid[port]);
+
+    a_refuse_not_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) refuse[port] |-> !grant[port]);
+
+    a_refuse_at_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid[port] |-> refuse[port] == at_cap);
 
     // -------------------------------------------------------------------------
     // Bank accesses

@@ -37,9 +37,9 @@ module cpr_ctrl_check
 
   localparam logic [PORTS_MAX-1:0] PORT_MASK = PORTS_MAX'((1 << NUM_PORTS) - 1);
 
-  // The admission bound and the stall limit have no range
+  // The stall limit has no range
   logic unused_fields;
-  assign unused_fields = ^{cfg.admission_bound, cfg.stall_limit};
+  assign unused_fields = ^cfg.stall_limit;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -146,6 +146,7 @@ module cpr_ctrl_check
       && (cfg.due_lag >= 5'd1) && (cfg.due_lag <= 5'(LAG_MAX))
       && (cfg.jump_limit >= 5'd1) && (cfg.jump_limit <= cfg.due_lag)
       && (cfg.timeout >= 10'd1) && (cfg.timeout <= 10'(TIMEOUT_MAX))
+      && (cfg.admission_bound >= 16'(ADMIT_MIN))
       && (cfg.stream_cap >= 9'd1) && (cfg.stream_cap <= 9'd256)
       && (cfg.output_cap >= 9'd1) && (cfg.output_cap <= 9'd256)
       && ((cfg.output_enable & ~PORT_MASK) == '0));

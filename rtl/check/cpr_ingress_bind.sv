@@ -2,7 +2,9 @@
 // cpr_ingress_bind.sv : attaches the input port checker
 // =============================================================================
 
-bind cpr_ingress cpr_ingress_check u_ingress_check (
+bind cpr_ingress cpr_ingress_check #(
+    .RING_DEPTH(RING_DEPTH)
+) u_ingress_check (
     .clk               (clk),
     .rst_n             (rst_n),
     .s_axis_tvalid     (s_axis_tvalid),
@@ -22,6 +24,12 @@ bind cpr_ingress cpr_ingress_check u_ingress_check (
     .slot_req_flags    (slot.req_flags),
     .slot_grant        (slot.grant),
     .slot_grant_slot   (slot.grant_slot),
+    .slot_refuse       (slot.refuse),
+    .admission_done    (slot_done),
+    .admission_routed  (ring[slot_index].routed),
+    .admission_index   (slot_index),
+    .drain_advance     (drain_advance),
+    .drain_index       (drain_index),
     .write_valid       (write.valid),
     .write_ready       (write.ready),
     .write_slot        (write.slot),

@@ -4,7 +4,9 @@
 
 module cpr_ingress_check
   import cpr_pkg::*;
-(
+#(
+    parameter int RING_DEPTH = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,6 +29,13 @@ module cpr_ingress_check
     input user_flags_t slot_req_flags,
     input logic        slot_grant,
     input slot_t       slot_grant_slot,
+    input logic        slot_refuse,
+
+    input logic                          admission_done,
+    input logic                          admission_routed,
+    input logic [$clog2(RING_DEPTH)-1:0] admission_index,
+    input logic                          drain_advance,
+    input logic [$clog2(RING_DEPTH)-1:0] drain_index,
 
     input logic        write_valid,
     input logic        write_ready,
@@ -58,6 +67,8 @@ module cpr_ingress_check
   // ---------------------------------------------------------------------------
   logic lookup_taken;
   logic grant_taken;
+  logic refuse_taken;
+  logic no_slot_end;
   logic write_taken;
   logic data_taken;
   logic token_taken;
@@ -65,6 +76,8 @@ module cpr_ingress_check
 
   assign lookup_taken = lookup_req_valid && lookup_req_ready;
   assign grant_taken  = slot_req_valid && slot_grant;
+  assign refuse_taken = slot_req_valid && slot_refuse;
+  assign no_slot_end  = admission_done && admission_routed && !grant_taken;
   assign write_taken  = write_valid && write_ready;
   assign data_taken   = write_taken && !write_release_slot;
   assign token_taken  = write_taken && write_release_slot;
@@ -196,7 +209,7 @@ module cpr_ingress_check
   // ---------------------------------------------------------------------------
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_req_valid && !slot_grant ##1 slot_req_valid |->
+    slot_req_valid && !slot_grant && !slot_refuse ##1 slot_req_valid |->
       $stable(
       slot_req_stream
   ) && $stable(
@@ -235,6 +248,59 @@ module cpr_ingress_check
   ) && (write_release_slot || $stable(
       write_data
   )));
+
+  // ---------------------------------------------------------------------------
+  // Refusals
+  // ---------------------------------------------------------------------------
+  // A refused record is marked until it leaves the drain. It must neither
+  // write the buffer nor commit with a slot.
+  logic [RING_DEPTH-1:0] refused_record;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refused_record <= '0;
+    end else begin
+      if (drain_advance) begin
+        refused_record[drain_index] <= 1'b0;
+      end
+      if (refuse_taken) begin
+        refused_record[admission_index] <= 1'b1;
+      end
+    end
+  end
+
+  a_refuse_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_refuse |-> slot_req_valid && !slot_grant);
+
+  a_refused_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_taken |-> admission_done);
+
+  a_refused_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_taken |=> no_slot_event);
+
+  // One no slot event for each record that left admission routed and
+  // without a grant, so a refused record counts once
+  a_no_slot_event :
+  assert property (@(posedge clk) disable iff (!rst_n) no_slot_event |-> $past(
+      rst_n
+  ) && $past(
+      no_slot_end
+  ));
+
+  a_refused_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && !write_release_slot |-> !refused_record[drain_index]);
+
+  a_refused_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_release_slot && !release_pending |-> !refused_record[drain_index]);
+
+  a_refused_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_advance && refused_record[drain_index] ##1 $rose(
+      commit_valid
+  ) |-> commit_no_slot);
 
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
