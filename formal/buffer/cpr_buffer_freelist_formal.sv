@@ -51,6 +51,7 @@ module cpr_buffer_freelist_formal
   // ---------------------------------------------------------------------------
   logic        grant     [NUM_PORTS];
   slot_t       grant_slot[NUM_PORTS];
+  logic        refuse    [NUM_PORTS];
   logic        free_ready[NUM_PORTS];
   user_flags_t flags     [NUM_PORTS];
 
@@ -69,6 +70,7 @@ module cpr_buffer_freelist_formal
     .req_flags   (req_flags),
     .grant       (grant),
     .grant_slot  (grant_slot),
+    .refuse      (refuse),
     .done_valid  (done_valid),
     .done_release(done_release),
     .done_slot   (done_slot),
@@ -348,6 +350,36 @@ module cpr_buffer_freelist_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Refusals
+  // ---------------------------------------------------------------------------
+  // A request is refused in exactly the cycles its stream or output is at
+  // its cap, whether a slot is free or not, and never together with a grant.
+  logic [NUM_PORTS-1:0] at_cap;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      at_cap[port] = (model_stream_count[stream_index_t'(req_stream[port])] >= stream_cap) ||
+                     (model_output_count[port_index_t'(req_port[port])] >= output_cap);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!rst_n) begin
+          assert (!refuse[port]);
+        end else begin
+          assert (!refuse[port] || req_valid[port]);
+          assert (!(refuse[port] && grant[port]));
+          if (req_valid[port]) begin
+            assert (refuse[port] == at_cap[port]);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Flags follow the slot owner
   // ---------------------------------------------------------------------------
   user_flags_t owner_flags [NUM_SLOTS];
@@ -387,6 +419,8 @@ module cpr_buffer_freelist_formal
         cover (grant[port] && grant_slot[port] == '0 && $past(return_valid));
       end
       cover (return_valid && freed == '0 && writing != '0);
+      cover (refuse[0] && candidate_valid && $past(grant[1]));
+      cover (req_valid[0] && !refuse[0] && !grant[0] && !candidate_valid && $past(refuse[0]));
       cover (&(~pool) && !candidate_valid);
     end
   end
