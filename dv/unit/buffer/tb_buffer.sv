@@ -14,6 +14,10 @@ module tb_buffer;
   localparam int STARVE_LIMIT = 64;
   localparam int MIN_COMMIT_GAP = 10;
 
+  // Cycles after which every freed slot is surely back on the free list once
+  // traffic has stopped: one return a cycle, plus the staged writes
+  localparam int RETURN_SETTLE = NUM_SLOTS + 32;
+
   // Read latency from request handshake to rsp_valid, for a request that
   // finds the port idle: three pipeline cycles plus a bank wait of 0 to 7
   localparam int LATENCY_MIN = 3;
@@ -63,6 +67,7 @@ module tb_buffer;
   user_flags_t req_flags    [NUM_PORTS];
   logic        grant        [NUM_PORTS];
   slot_t       grant_slot   [NUM_PORTS];
+  logic        refuse       [NUM_PORTS];
 
   logic        write_valid  [NUM_PORTS];
   logic        write_ready  [NUM_PORTS];
@@ -91,6 +96,7 @@ module tb_buffer;
     assign slot_bus[port].req_flags     = req_flags[port];
     assign grant[port]                  = slot_bus[port].grant;
     assign grant_slot[port]             = slot_bus[port].grant_slot;
+    assign refuse[port]                 = slot_bus[port].refuse;
 
     assign write_bus[port].valid        = write_valid[port];
     assign write_bus[port].slot         = write_slot[port];
@@ -166,6 +172,24 @@ module tb_buffer;
   int          beats_checked;
   int          grants_seen;
   int          stalls_seen;
+  int          refusals_seen;
+  int          settled_requests;
+
+  // A freed slot still counts for its owner in the buffer until it is back
+  // on the free list, which the ports do not show. It is kept here as
+  // returning until it is granted again or traffic has settled, so the
+  // buffer's count lies between the owned count and owned plus returning.
+  bit          returning          [  NUM_SLOTS];
+  int          returning_stream   [  NUM_SLOTS];
+  int          returning_output   [  NUM_SLOTS];
+  int          return_stream      [NUM_STREAMS];
+  int          return_output      [  NUM_PORTS];
+
+  // Counts as the buffer's registers hold them in this cycle
+  int          cycle_stream       [NUM_STREAMS];
+  int          cycle_output       [  NUM_PORTS];
+  int          cycle_return_stream[NUM_STREAMS];
+  int          cycle_return_output[  NUM_PORTS];
 
   // Traffic knobs, set per phase
   bit          running;
@@ -179,6 +203,18 @@ module tb_buffer;
   int          stream_span;
   bit          expect_no_stall;
 
+  function automatic void returns_settled();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      returning[slot] = 1'b0;
+    end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      return_stream[stream] = 0;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      return_output[port] = 0;
+    end
+  endfunction
+
   function automatic void model_reset();
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_owner[slot] = null;
@@ -186,6 +222,7 @@ module tb_buffer;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       model_stream[stream] = 0;
     end
+    returns_settled();
     for (int port = 0; port < NUM_PORTS; port++) begin
       model_output[port] = 0;
       held_queue[port].delete();
@@ -221,6 +258,11 @@ module tb_buffer;
           model_output[packet.output_port],
           cfg.output_cap
           ));
+    if (returning[slot]) begin
+      returning[slot] = 1'b0;
+      return_stream[returning_stream[slot]]--;
+      return_output[returning_output[slot]]--;
+    end
     packet.slot = slot;
     slot_owner[slot] = packet;
     model_stream[packet.stream]++;
@@ -238,7 +280,12 @@ module tb_buffer;
     model_stream[packet.stream]--;
     model_output[packet.output_port]--;
     allocated--;
-    slot_owner[slot] = null;
+    slot_owner[slot]       = null;
+    returning[slot]        = 1'b1;
+    returning_stream[slot] = packet.stream;
+    returning_output[slot] = packet.output_port;
+    return_stream[packet.stream]++;
+    return_output[packet.output_port]++;
   endfunction
 
   function automatic bit model_eligible(input int port);
@@ -283,12 +330,12 @@ module tb_buffer;
   endtask
 
   task automatic request_slot(input int port, input Packet packet, input int give_up,
-                              output bit granted);
-    int waited;
+                              output bit granted, output bit refused, output int waited);
     int starved;
     waited  = 0;
     starved = 0;
     granted = 1'b0;
+    refused = 1'b0;
     @(negedge clk);
     req_valid[port]  = 1'b1;
     req_stream[port] = stream_t'(packet.stream);
@@ -299,6 +346,12 @@ module tb_buffer;
       if (grant[port]) begin
         model_grant(port, int'(grant_slot[port]), packet);
         granted = 1'b1;
+        break;
+      end
+
+      // A refused request ends here, as the ingress drops its packet
+      if (refuse[port]) begin
+        refused = 1'b1;
         break;
       end
 
@@ -371,6 +424,8 @@ module tb_buffer;
     forever begin
       Packet packet;
       bit    granted;
+      bit    refused;
+      int    waited;
       int    kind;
       int    count;
       bit    truncated;
@@ -380,7 +435,7 @@ module tb_buffer;
       writer_busy[port] = 1'b1;
       packet = new_packet($urandom_range(0, stream_span - 1), $urandom_range(0, NUM_PORTS - 1));
       request_slot(port, packet, ($urandom_range(0, 99) < withdraw_percent) ? $urandom_range(1, 24
-                   ) : 0, granted);
+                   ) : 0, granted, refused, waited);
 
       if (granted) begin
         kind      = $urandom_range(0, 99);
@@ -514,6 +569,79 @@ module tb_buffer;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Refusal monitor
+  // ---------------------------------------------------------------------------
+  // A request must be refused when the owned count is at a cap, and must not
+  // be refused when the count with every returning slot is below both caps.
+  // Between the two the buffer may still hold a returning slot, so only the
+  // settled cycles give an exact check.
+  always @(posedge clk) begin
+    cycle_stream        <= model_stream;
+    cycle_output        <= model_output;
+    cycle_return_stream <= return_stream;
+    cycle_return_output <= return_output;
+  end
+
+  always @(negedge clk) begin
+    #1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int stream;
+      int output_port;
+      bit owned_at_cap;
+      bit held_at_cap;
+
+      if (!rst_n || !req_valid[port]) begin
+        if (refuse[port]) begin
+          check(1'b0, $sformatf("port %0d refused without a request", port));
+        end
+        continue;
+      end
+
+      stream       = int'(req_stream[port]);
+      output_port  = int'(req_port[port]);
+      owned_at_cap = (cycle_stream[stream] >= int'(cfg.stream_cap)) ||
+                     (cycle_output[output_port] >= int'(cfg.output_cap));
+      held_at_cap  =
+          (cycle_stream[stream] + cycle_return_stream[stream] >= int'(cfg.stream_cap)) ||
+          (cycle_output[output_port] + cycle_return_output[output_port] >= int'(cfg.output_cap));
+
+      if (refuse[port]) begin
+        refusals_seen++;
+      end
+      if (owned_at_cap == held_at_cap) begin
+        settled_requests++;
+      end
+      if (refuse[port] && grant[port]) begin
+        check(1'b0, $sformatf("port %0d refused and granted in one cycle", port));
+      end
+      if (owned_at_cap && !refuse[port]) begin
+        check(1'b0, $sformatf(
+              "port %0d not refused: stream %0d at %0d of %0d, output %0d at %0d of %0d",
+              port,
+              stream,
+              cycle_stream[stream],
+              cfg.stream_cap,
+              output_port,
+              cycle_output[output_port],
+              cfg.output_cap
+              ));
+      end
+      if (!held_at_cap && refuse[port]) begin
+        check(1'b0, $sformatf(
+              "port %0d refused: stream %0d at %0d of %0d, output %0d at %0d of %0d",
+              port,
+              stream,
+              cycle_stream[stream] + cycle_return_stream[stream],
+              cfg.stream_cap,
+              output_port,
+              cycle_output[output_port] + cycle_return_output[output_port],
+              cfg.output_cap
+              ));
+      end
+    end
+  end
+
   task automatic start_agents();
     for (int port = 0; port < NUM_PORTS; port++) begin
       automatic int index = port;
@@ -577,7 +705,8 @@ module tb_buffer;
     end
     check(quiet(), $sformatf("%s: traffic did not drain", phase));
     check(allocated == 0, $sformatf("%s: %0d slots still owned after drain", phase, allocated));
-    repeat (16) @(negedge clk);
+    repeat (RETURN_SETTLE) @(negedge clk);
+    returns_settled();
   endtask
 
   // Every slot must come back: with the caps open, one port must be granted
@@ -587,6 +716,8 @@ module tb_buffer;
     int    distinct;
     Packet packet;
     bit    granted;
+    bit    refused;
+    int    waited;
     set_caps(NUM_SLOTS, NUM_SLOTS);
     distinct = 0;
     for (int index = 0; index < NUM_SLOTS; index++) begin
@@ -595,7 +726,7 @@ module tb_buffer;
 
     for (int index = 0; index < NUM_SLOTS; index++) begin
       packet = new_packet(index % NUM_STREAMS, index % NUM_PORTS);
-      request_slot(0, packet, 8, granted);
+      request_slot(0, packet, 8, granted, refused, waited);
       check(granted, $sformatf("%s: slot request %0d not granted", phase, index));
       if (granted && !seen[packet.slot]) begin
         seen[packet.slot] = 1'b1;
@@ -604,9 +735,26 @@ module tb_buffer;
     end
     check(distinct == NUM_SLOTS, $sformatf("%s: %0d distinct slots granted", phase, distinct));
 
+    // Below both caps with no free slot the request waits
     packet = new_packet(0, 0);
-    request_slot(1, packet, 8, granted);
+    request_slot(1, packet, 8, granted, refused, waited);
     check(!granted, $sformatf("%s: grant beyond the last slot", phase));
+    check(!refused && waited == 8, $sformatf(
+          "%s: request below the caps refused after %0d cycles with no free slot", phase, waited));
+
+    // At a cap it is refused at once, with or without a free slot. Each
+    // stream now owns 4 slots and each output 64.
+    set_caps(4, NUM_SLOTS);
+    packet = new_packet(0, 1);
+    request_slot(1, packet, 8, granted, refused, waited);
+    check(refused && !granted && waited == 0, $sformatf(
+          "%s: stream at its cap with no free slot not refused at once", phase));
+    set_caps(NUM_SLOTS, 64);
+    packet = new_packet(1, 0);
+    request_slot(2, packet, 8, granted, refused, waited);
+    check(refused && !granted && waited == 0, $sformatf(
+          "%s: output at its cap with no free slot not refused at once", phase));
+    set_caps(NUM_SLOTS, NUM_SLOTS);
 
     @(negedge clk);
     for (int index = 0; index < NUM_SLOTS; index++) begin
@@ -636,17 +784,19 @@ module tb_buffer;
     Packet victim;
     Packet successor;
     bit    granted;
+    bit    refused;
+    int    waited;
     int    victim_slot;
 
     set_caps(NUM_SLOTS, NUM_SLOTS);
     for (int index = 0; index < NUM_SLOTS - 1; index++) begin
       filler[index] = new_packet(index % NUM_STREAMS, 2);
-      request_slot(2, filler[index], 8, granted);
+      request_slot(2, filler[index], 8, granted, refused, waited);
       check(granted, "directed: filler slot granted");
     end
 
     victim = new_packet(5, 1);
-    request_slot(0, victim, 8, granted);
+    request_slot(0, victim, 8, granted, refused, waited);
     check(granted, "directed: victim slot granted");
     victim_slot = victim.slot;
 
@@ -661,7 +811,8 @@ module tb_buffer;
         model_free(victim_slot);
       end
       begin
-        request_slot(1, successor, 0, granted);
+        request_slot(1, successor, 0, granted, refused, waited);
+        check(!refused, "directed: successor refused while waiting for a free slot");
         check(granted && successor.slot == victim_slot, $sformatf(
               "directed: successor got slot %0d, expected %0d", successor.slot, victim_slot));
         for (int beat = 0; beat < successor.beats; beat++) begin
@@ -682,6 +833,88 @@ module tb_buffer;
       model_free(filler[index].slot);
     end
     drain("directed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: refusals at the caps
+  // ---------------------------------------------------------------------------
+  // Port 0 takes every grant, so that its tokens free all held slots. The
+  // other ports ask for slots that must be refused in their first cycle.
+  task automatic expect_refusal(input int port, input int stream, input int output_port,
+                                input string what);
+    Packet packet;
+    bit    granted;
+    bit    refused;
+    int    waited;
+    packet = new_packet(stream, output_port);
+    request_slot(port, packet, 8, granted, refused, waited);
+    check(refused && !granted && waited == 0, $sformatf(
+          "refusal: %s not refused at once (granted %0b, refused %0b after %0d cycles)",
+          what, granted, refused, waited));
+  endtask
+
+  task automatic expect_grant(input int stream, input int output_port, input string what,
+                              ref Packet held[$]);
+    Packet packet;
+    bit    granted;
+    bit    refused;
+    int    waited;
+    packet = new_packet(stream, output_port);
+    request_slot(0, packet, 8, granted, refused, waited);
+    check(granted && !refused, $sformatf("refusal: %s not granted (refused %0b)", what, refused));
+    if (granted) begin
+      held.push_back(packet);
+    end
+  endtask
+
+  task automatic release_held(input int stream, input int count, ref Packet held[$]);
+    int released;
+    released = 0;
+    for (int index = 0; index < held.size() && released < count; index++) begin
+      if (held[index].stream == stream) begin
+        send_write(0, held[index].slot, 0, '0, 1'b0, 1'b1);
+        model_free(held[index].slot);
+        held.delete(index);
+        index--;
+        released++;
+      end
+    end
+  endtask
+
+  task automatic directed_refusal();
+    Packet held[$];
+
+    set_caps(3, 5);
+    for (int index = 0; index < 3; index++) begin
+      expect_grant(10, 1, "stream 10 below its cap", held);
+    end
+    expect_refusal(1, 10, 2, "stream 10 at its cap of 3");
+
+    expect_grant(11, 1, "output 1 at 3 of 5", held);
+    expect_grant(11, 1, "output 1 at 4 of 5", held);
+    expect_refusal(2, 12, 1, "output 1 at its cap of 5");
+    expect_grant(12, 3, "stream 12 on output 3", held);
+
+    // Caps lowered under load: stream 10 holds 3 slots and stream 11 two
+    set_caps(2, 5);
+    expect_refusal(3, 10, 0, "stream 10 above its lowered cap");
+    expect_refusal(1, 11, 0, "stream 11 at its lowered cap");
+    expect_grant(12, 0, "stream 12 below the lowered cap", held);
+
+    // Stream 10 is below its cap only once its freed slots are back
+    release_held(10, 1, held);
+    repeat (RETURN_SETTLE) @(negedge clk);
+    returns_settled();
+    expect_refusal(1, 10, 0, "stream 10 back at its lowered cap");
+    release_held(10, 1, held);
+    repeat (RETURN_SETTLE) @(negedge clk);
+    returns_settled();
+    expect_grant(10, 0, "stream 10 below its lowered cap", held);
+
+    while (held.size() != 0) begin
+      release_held(held[0].stream, 1, held);
+    end
+    drain("refusal");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -718,6 +951,8 @@ module tb_buffer;
              latency_max, idle_latency_min, idle_latency_max);
     $display("beats checked %0d, grants %0d, write stalls %0d", beats_checked, grants_seen,
              stalls_seen);
+    $display("refusals %0d, request cycles with a settled cap count %0d", refusals_seen,
+             settled_requests);
     $display("buffer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("buffer unit test failed");
@@ -745,6 +980,8 @@ module tb_buffer;
     beats_checked    = 0;
     grants_seen      = 0;
     stalls_seen      = 0;
+    refusals_seen    = 0;
+    settled_requests = 0;
     running          = 1'b0;
     readers_paused   = 1'b0;
     expect_no_stall  = 1'b0;
@@ -760,6 +997,7 @@ module tb_buffer;
     start_agents();
     check_all_slots("after reset");
     directed_truncation();
+    directed_refusal();
 
     // Mixed traffic, default caps
     write_idle_percent = 20;
@@ -824,6 +1062,7 @@ module tb_buffer;
     run_phase("after reset", 6000);
 
     check(beats_checked > 10000, $sformatf("only %0d beats checked", beats_checked));
+    check(refusals_seen > 100, $sformatf("only %0d refusals seen", refusals_seen));
     finish_test();
   end
 

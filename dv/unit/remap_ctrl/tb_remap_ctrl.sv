@@ -27,6 +27,7 @@ module tb_remap_ctrl;
   localparam logic [31:0] RESET_OUTCAP = 32'd96;
   localparam logic [31:0] RESET_STALL = 32'd4096;
   localparam logic [31:0] RESET_OUTEN = 32'hF;
+  localparam int LOWEST_ADMIT = 64;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
