@@ -80,8 +80,8 @@ They are listed below with the direction of their requests.
        cycle of the query from the flop context
    * - cpr_slot_if
      - ingress, buffer
-     - slot request held until granted or withdrawn, with stream, port and
-       user flags for the owner record
+     - slot request held until granted, refused at a cap or withdrawn at the
+       admission bound, with stream, port and user flags for the owner record
    * - cpr_write_if
      - ingress, buffer
      - in-order beat writes (slot, beat, last) and release_slot tokens
@@ -126,12 +126,12 @@ been taken from the input and handed to the write port. A held packet is
 done. For a late, duplicate or overrun answer the ingress sends a
 release_slot token behind its last staged beat. An early drop (unrouted,
 sequence error, late or duplicate) requests no slot and discards the beats to
-tlast. A routed packet that gets no slot within the admission bound also
-discards its beats, and when its last beat leaves the ingress FIFO without a
-framing fault it commits with the no_slot flag set. cpr_stream classifies it
-as any other commit and moves F on an overrun, but sets no held bit, counts
-nothing and answers a free position as late. The ingress sends no token for
-such a commit.
+tlast. A routed packet that is refused a slot at a cap, or gets no slot
+within the admission bound, also discards its beats, and when its last beat
+leaves the ingress FIFO without a framing fault it commits with the no_slot
+flag set. cpr_stream classifies it as any other commit and moves F on an
+overrun, but sets no held bit, counts nothing and answers a free position as
+late. The ingress sends no token for such a commit.
 
 The egress picks a stream whose head is releasable and routed to its output,
 and cpr_stream answers with the slot or a fill marker, the sequence, the route
@@ -160,10 +160,25 @@ checker asserts this per slot and beat.
 
 The free list grants at most one slot per cycle, round-robin over the inputs.
 A grant needs a free slot and the stream and output below their caps, counted
-from the owner record of each slot. A slot returns to the free list only when
-a free was asked for it and its staged writes are complete, that is when its
-last beat has been written or a release_slot token of its write port has
-passed. Frees that arrive together wait in short queues.
+from the owner record of each slot. A request whose stream or output count is
+at or above its cap is refused in the same cycle, whether a slot is free or
+not, and the ingress ends the admission of that packet at once, counts it as
+no slot and moves on to its next record. Only a request below both caps waits
+for a free slot, within the admission bound. A cap that is reached or lowered
+while a request waits refuses it from that cycle on.
+
+The refusal shares the count lookup and compare of the grant, and in the
+ingress it feeds only the step of the slot pointer and the no slot event.
+The ingress drives req_valid from the record and its age, not from the
+refusal, so the request does not depend on its own answer and no
+combinational loop forms through the buffer.
+
+A slot returns to the free list only when a free was asked for it and its
+staged writes are complete, that is when its last beat has been written or a
+release_slot token of its write port has passed. Frees that arrive together
+wait in short queues. A slot counts for its stream and output until it is
+back on the free list, so a request can be refused for a slot that its owner
+has already freed.
 
 The FIFOs of the packet path are listed below with the reason for each depth.
 Staging FIFOs follow from the bank schedule, in which a port waits at most

@@ -52,7 +52,7 @@ tests, coverage and mutants) the set ci ended with 24 passed, 0 failed
 and stream_prove as its one known failure, with core_drop the longest proof
 at 614 s. The set release passed in make release with core_move in 276 s,
 core_slots in 99 s and core_move_reach in 49 s. The run times in the table
-below are from an earlier run of every proof, two at a time on the shared
+below were measured by formal/run.sh with two proofs at a time on the shared
 8-core machine while simulations ran beside it, and are upper figures.
 
 .. list-table::
@@ -87,67 +87,67 @@ below are from an earlier run of every proof, two at a time on the shared
      - free list, section 3
      - smtbmc, bitwuzla
      - unbounded, k-induction with k = 2
-     - 6 s
+     - 23 s
      - pass
    * - freelist_cover
      - free list reachability, section 3
      - smtbmc, bitwuzla
      - cover, 20 cycles
-     - 8 s
+     - 28 s
      - pass
    * - core_slots
      - slot conservation, section 7
      - abc bmc3
      - bounded, 18 cycles
-     - 639 s
+     - 715 s
      - pass
    * - core_order
      - consecutive output of the watched stream, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 83 s
+     - 178 s
      - pass
    * - core_drop
      - late and duplicate packets never released or sent, section 7
      - abc bmc3
      - bounded, 20 cycles
-     - 426 s
+     - 377 s
      - pass
    * - core_fill
      - fill decision within T x TICK + 8 cycles of t_due, section 7
      - abc bmc3
      - bounded, 27 cycles
-     - 160 s
+     - 219 s
      - pass
    * - core_reach
      - covers of section 7.3 in one trace
      - abc bmc3
      - reach within 20 cycles
-     - 54 s
+     - 139 s
      - pass, trace found
    * - core_order_reach
      - two consecutive headers of the watched stream at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 71 s
+     - 180 s
      - pass, trace found
    * - core_fill_reach
      - first beat of the fill of s at the output, section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 55 s
+     - 131 s
      - pass, trace found
    * - core_drop_reach
      - tagged header written to the output FIFO, section 7.3
      - abc bmc3
      - reach within 20 cycles
-     - 32 s
+     - 100 s
      - pass, trace found
    * - core_epoch
      - arming, release route and epoch, header rewrite, section 8
      - abc bmc3
      - bounded, 21 cycles
-     - 202 s
+     - 345 s
      - pass
    * - core_move
      - the same across a move or detach, section 8
@@ -166,7 +166,7 @@ below are from an earlier run of every proof, two at a time on the shared
      - fill decision of the earliest hole at T = 1, section 8
      - abc bmc3
      - bounded, 20 cycles
-     - 160 s
+     - 227 s
      - pass
 
 None of the five core properties is proved unbounded. Their bounded runs
@@ -225,11 +225,16 @@ The proof shows, at every cycle after reset:
   the ports and not waiting for its return, and at most one port is granted;
 * every stream and output count equals the number of slots of that owner
   from grant to return, and a grant never takes a count past its cap;
+* a request is refused in exactly the cycles in which its stream or output
+  count is at or above its cap, whether a slot is free or not, and refuse is
+  low in reset, without a request and in a cycle with a grant;
 * the owner records and the header flags of an allocated slot are those of
   its grant.
 
 The cover task reaches a grant of a slot just returned, a return while other
-slots are being written, and a state with every slot allocated.
+slots are being written, a state with every slot allocated, a refusal while
+a slot is free in the cycle after a grant to the other port, and a request
+below both caps that waits with no free slot after a refusal.
 
 4 Stream unit
 =============
@@ -407,16 +412,19 @@ and the route and epoch of a release by core_epoch and core_move (section
 ========================
 
 The free-list properties are asserted in cpr_buffer_check, except the check
-of the header flags kept per slot. The stream properties on order, fill
-identity, route, epoch, commit classification against the window and the
-early check are asserted in cpr_core_check, bound to cpr_core, on the
-commit, release, route and early interfaces. The checker keeps its reference
-from the answers. It differs from the harness in three points. The epoch of
-a held packet is taken when its commit is accepted, which for a held packet
-equals the epoch of its lookup. The early answer is matched to a commit by
-stream and sequence. The decision of a fill (G_exp, F and the flush point)
-is not visible on those interfaces, so the checker does not check that a
-late answer or a fill was decided, and it does not check flush answers.
+of the header flags kept per slot. The ingress side of a refusal is asserted
+in cpr_ingress_check: the refused record leaves admission in the same cycle,
+one no slot event follows it, and the packet neither writes the buffer nor
+commits with a slot. The stream properties on order, fill identity, route,
+epoch, commit classification against the window and the early check are
+asserted in cpr_core_check, bound to cpr_core, on the commit, release, route
+and early interfaces. The checker keeps its reference from the answers. It
+differs from the harness in three points. The epoch of a held packet is taken
+when its commit is accepted, which for a held packet equals the epoch of its
+lookup. The early answer is matched to a commit by stream and sequence. The
+decision of a fill (G_exp, F and the flush point) is not visible on those
+interfaces, so the checker does not check that a late answer or a fill was
+decided, and it does not check flush answers.
 
 The properties of section 8 are asserted in two checkers. cpr_core_epoch_check,
 bound to cpr_core, asserts that every commit arms at the boundary of the
@@ -459,8 +467,10 @@ The following were not proved, for the reasons given.
   on the write-stage contract of section 3, which is not proved.
 * Read after write per beat, which depends on ingress, stream and egress
   timing together. It is asserted in cpr_buffer_check in simulation.
-* cpr_ingress and cpr_ctrl. The remap side of epoch atomicity (a lookup
-  reads the copy its sequence selects) is an assumption of the stream proof.
+* cpr_ingress and cpr_ctrl, among them the ingress side of a refusal and
+  the range of ADMIT, which are checked in simulation only. The remap side
+  of epoch atomicity (a lookup reads the copy its sequence selects) is an
+  assumption of the stream proof.
   The core runs of section 8 take it from the remap itself, but for table
   contents that agree with the route records only.
 * Payloads longer than two beats in the core runs (PAYLOAD_SHIFT 2).
@@ -507,7 +517,11 @@ and keep the model small enough for a bounded run.
   registers: 256-byte payloads, the reset version, a tick prescaler of 2, a
   timeout of 1 or 2 ticks, L of 1 to 3, J of 1 to L and an admission bound
   of 0 to 63 cycles, chosen freely at reset and then held. Stream and output
-  caps (0 to 15) and the output enables change freely in every cycle.
+  caps (0 to 15) and the output enables change freely in every cycle, so a
+  request can be refused at a cap as well as granted. The register accepts
+  no bound below 64 cycles, but no packet reaches an age of 27 cycles within
+  the depths of these runs, so there a bound from 27 to 63 cycles behaves as
+  any bound that the register accepts.
 * Packets are a header and two payload beats (PAYLOAD_SHIFT 2). Each input
   may send one faulty packet: a header that fails the check, a partial
   tkeep, or a tlast away from the third beat (truncated or oversized). The
@@ -694,49 +708,49 @@ the largest that finished within about six minutes on the loaded machine.
      - order of the watched stream, section 7.2
      - abc bmc3
      - bounded, 27 cycles
-     - 79 s
+     - 178 s
      - pass
    * - core_fill
      - fill bound of s, section 7.2
      - abc bmc3
      - bounded, 27 cycles
-     - 113 s
+     - 219 s
      - pass
    * - core_drop
      - tagged packet, section 7.2
      - abc bmc3
      - bounded, 20 cycles
-     - 168 s
+     - 377 s
      - pass
    * - core_slots
      - slot conservation, section 7.2
      - abc bmc3
      - bounded, 18 cycles
-     - 204 s
+     - 715 s
      - pass
    * - core_reach
      - covers marked "all" in section 7.3, in one trace
      - abc bmc3
      - reach within 20 cycles
-     - 41 s
+     - 139 s
      - pass, trace found
    * - core_order_reach
      - cover 1 of section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 62 s
+     - 180 s
      - pass, trace found
    * - core_fill_reach
      - cover 14 of section 7.3
      - abc bmc3
      - reach within 27 cycles
-     - 42 s
+     - 131 s
      - pass, trace found
    * - core_drop_reach
      - cover 12 of section 7.3
      - abc bmc3
      - reach within 20 cycles
-     - 27 s
+     - 100 s
      - pass, trace found
    * - drop, deeper (run by hand)
      - tagged packet
@@ -946,7 +960,7 @@ are those of the run of section 2, and the others were run by hand.
      - arming, release route and epoch, header rewrite, section 8.2
      - abc bmc3
      - bounded, 21 cycles
-     - 140 s
+     - 345 s
      - pass
    * - core_move
      - the same, from an attached start, section 8.1
@@ -964,7 +978,7 @@ are those of the run of section 2, and the others were run by hand.
      - fill decision bound, section 8.2
      - abc bmc3
      - bounded, 20 cycles
-     - 114 s
+     - 227 s
      - pass
    * - reach_move
      - release answer by the new route of a moved stream

@@ -64,6 +64,7 @@
 #define CPR_LAG_MAX             16u
 #define CPR_TIMEOUT_MIN         1u
 #define CPR_TIMEOUT_MAX         1000u
+#define CPR_ADMIT_MIN           64u
 #define CPR_CAP_MAX             256u
 
 #define CPR_RUN_RESET           0x00000102u
