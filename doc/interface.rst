@@ -322,8 +322,8 @@ truncated, oversized or dropped. A packet dropped at any step is still framed,
 and its remaining beats are discarded up to tlast without a further count.
 
 A routed packet asks for a slot after its lookup. When its stream is at the
-stream cap or its output at the output cap in the cycle of its request, the
-packet is refused at once (section 11). Otherwise it waits for a free slot
+stream cap or its output at the output cap in any cycle of its request, the
+packet is refused in that cycle (section 11). Otherwise it waits for a free slot
 within the admission bound (register ADMIT, in cycles, at least 64), which
 is counted from the cycle the header beat is taken. A packet refused at a
 cap, or with no slot granted within the bound, is dropped, counted as no
@@ -520,8 +520,8 @@ arrive within 6 slices and are late, which ends by t_1 + 6 P_s (68,997
 cycles).
 
 Refusals. A packet is refused a slot only when its stream is at STREAM_CAP
-or its output at OUTPUT_CAP at its request, or when no slot is free through
-its whole admission bound. Once no packet overruns, a stream k holds slots only for positions
+or its output at OUTPUT_CAP in a cycle of its request, or when no slot is
+free through its whole admission bound. Once no packet overruns, a stream k holds slots only for positions
 from NE_k to n_k, the newest sequence of k looked up, a_k + 1 of them with
 a_k = n_k - NE_k, one of which is the position of the requesting packet when
 it is of that stream. The slots of the output, the requesting packet's
