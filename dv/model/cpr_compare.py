@@ -15,9 +15,9 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from cpr_model import (COUNTER_NAMES, INFINITY, LOOKUP_MAX, NUM_PORTS,  # noqa: E402
-                       NUM_SLOTS, PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STREAM_CAP,
-                       SIZE_BYTES, WINDOW, Model, Results)
+from cpr_model import (COUNTER_NAMES, GRANT_CYCLES, INFINITY, LOOKUP_MAX,  # noqa: E402
+                       LOOKUP_MIN, NUM_PORTS, NUM_SLOTS, PRESENT_SLACK, REG_ADMIT,
+                       REG_OUTPUT_CAP, REG_STREAM_CAP, SIZE_BYTES, WINDOW, Model, Results)
 from cpr_packet import (StimulusError, parse_log, parse_stimulus, signed32,  # noqa: E402
                         unwrap)
 
@@ -331,13 +331,14 @@ class SlotCount:
         self.starts = sorted(first for first, _ in spans)
         self.ends = sorted(last for _, last in spans)
 
-    def peak(self, first, last):
-        best = 0
-        index = bisect.bisect_left(self.starts, first)
-        points = [first] + self.starts[index:bisect.bisect_right(self.starts, last)]
-        for cycle in points:
-            held = bisect.bisect_right(self.starts, cycle) - bisect.bisect_right(self.ends, cycle)
-            best = max(best, held)
+    def low(self, first, last):
+        """Fewest slots held at any cycle from first to last."""
+        right = bisect.bisect_right
+        best = right(self.starts, first) - right(self.ends, first)
+        index = right(self.ends, first)
+        for cycle in self.ends[index:right(self.ends, last)]:
+            held = right(self.starts, cycle) - right(self.ends, cycle)
+            best = min(best, held)
         return best
 
 
@@ -376,6 +377,7 @@ def classify_drops(model, placed, caps):
         span = (packet.last_cycle, free)
         spans[("stream", stream)].append(span)
         spans[("port", outputs[0].port)].append(span)
+        spans[("all",)].append(span)
     counts = {key: SlotCount(value) for key, value in spans.items()}
 
     kinds = defaultdict(int)
@@ -394,12 +396,17 @@ def classify_drops(model, placed, caps):
         port = run.segment(position).port
         admit = model.register_low(period, REG_ADMIT, packet.header_cycle,
                                    packet.header_cycle + 1)
-        first, last = packet.header_cycle, packet.header_cycle + admit + LOOKUP_MAX
+        first = packet.header_cycle + LOOKUP_MIN
+        request_end = packet.header_cycle + LOOKUP_MAX + GRANT_CYCLES
         stream_count = counts.get(("stream", stream))
         port_count = counts.get(("port", port))
-        if (port_count and port_count.peak(first, last) >= output_cap) or \
-                (stream_count and stream_count.peak(first, last) >= stream_cap):
-            kinds["no slot, a cap surely reached in its admission bound"] += 1
+        all_count = counts.get(("all",))
+        if (port_count and port_count.low(first, request_end) >= output_cap) or \
+                (stream_count and stream_count.low(first, request_end) >= stream_cap):
+            kinds["no slot, a cap surely reached through its request"] += 1
+            continue
+        if all_count and all_count.low(first, packet.header_cycle + admit) >= NUM_SLOTS:
+            kinds["no slot, the buffer surely full through its admission bound"] += 1
             continue
         dec_lo, dec_hi = model.expiry_window(period, run, position)
         outputs = run.outputs.get(position)
@@ -647,7 +654,7 @@ COVER = {
     "review_r5_stall_gaps": [("slots refused at the stalled output",
                               lambda m: counter(m, 3) >= 1)],
     "malformed_mix": [("malformed packets counted", lambda m: counter(m, 0) >= 1)],
-    "admission": [("admission drops filled later",
+    "admission": [("no-slot drops filled later",
                    lambda m: counter(m, 3) >= 1 and counter(m, 7) >= 1)],
     "caps": [("slots refused by a cap", lambda m: counter(m, 3) >= 1)],
     "output_disable": [("releases discarded", lambda m: counter(m, 8) >= 1),

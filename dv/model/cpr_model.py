@@ -83,6 +83,10 @@ PRESENT_SLACK   = 32    # a header releasable this long waits with tvalid high (
 DISCARD_SLACK   = 512   # a release at a disabled output is picked within this
 RELEASE_AHEAD   = 3     # packets, plus PRESENT_MAX ready cycles, a release may precede its header
 PRESENT_MAX     = 40
+GRANT_CYCLES    = 8     # slot request to grant while a slot is free under the caps
+ADMIT_MIN       = 64    # least admission bound the ADMIT register accepts
+STAGED_BEATS    = 16    # payload beats an input takes before it waits for a slot
+HOLD_SLACK      = 8     # end of a wait to tready high again
 FORCE_STEP      = 8     # overrun commit to the decision of the positions below F
 
 
@@ -347,6 +351,7 @@ class Model:
                         if p.header_cycle is not None and not p.header_fault)
         self.ready = ReadyPattern(self.commands, self.end_cycle + 1)
         self.stream_pass()
+        self.input_hold_pass()
         self.stall_pass()
         self.accounting_pass()
         return r
@@ -636,6 +641,8 @@ class Model:
             return 1 <= value <= regs[REG_LAG]
         if address in (REG_STREAM_CAP, REG_OUTPUT_CAP):
             return 1 <= value <= 256
+        if address == REG_ADMIT:
+            return value >= ADMIT_MIN
         return True
 
     def table_write(self, time, record, index, data, strobe, where):
@@ -1619,9 +1626,20 @@ class Model:
                 low = v if low is None else min(low, v)
         return value if low is None else min(value, low)
 
+    def register_high(self, period, address, start, end):
+        value = RESET_VALUES[address]
+        best = None
+        for t, v in period.history.get(address, ()):
+            if t <= start:
+                value = v
+            elif t <= end:
+                best = v if best is None else max(best, v)
+        return value if best is None else max(value, best)
+
     def slot_pressure_pass(self, period):
-        """Flag packets that may have been refused a slot: the stream, its output
-        or the whole buffer may have been at its cap during the admission bound."""
+        """Flag packets that may have been refused a slot: the stream or its
+        output may have been at its cap at the request, or the whole buffer
+        full during the admission bound."""
         # Slot intervals from the lookup to the free, per stream, output and in all
         intervals = {kind: defaultdict(lambda: ([], [])) for kind in ("stream", "port", "all")}
         owners = []
@@ -1661,20 +1679,26 @@ class Model:
         by_stream = intervals["stream"]
         by_port = intervals["port"]
         fixed = not any(period.history.get(address)
-                        for address in (REG_ADMIT, REG_STREAM_CAP, REG_OUTPUT_CAP))
+                        for address in (REG_STREAM_CAP, REG_OUTPUT_CAP))
         stream_cap = RESET_VALUES[REG_STREAM_CAP]
         output_cap = RESET_VALUES[REG_OUTPUT_CAP]
-        admit = RESET_VALUES[REG_ADMIT]
         for packet, stream, port in owners:
+            # A request at a cap is refused at once, and one below the caps
+            # that finds a free slot is granted, so every count is taken up
+            # to the latest grant. The packet's own interval is among them.
             lookup = packet.fate["lookup"]
             start = lookup[0]
-            if not fixed:
-                admit = self.register_low(period, REG_ADMIT, start, start + 1)
-            end = max(lookup[1] + admit, packet.fate["commit"][0])
+            end = lookup[1] + GRANT_CYCLES
             if not fixed:
                 stream_cap = self.register_low(period, REG_STREAM_CAP, start, end)
                 output_cap = self.register_low(period, REG_OUTPUT_CAP, start, end)
-            # The packet's own interval is among those counted
+
+            # Only a request that may find the buffer full waits and holds its input
+            if right(all_starts, end) - left(all_ends, start) > NUM_SLOTS:
+                packet.fate["slot_pressure"] = True
+                packet.fate["slot_wait"] = True
+                continue
+
             starts, ends = by_stream[stream]
             if right(starts, end) - left(ends, start) > stream_cap:
                 packet.fate["slot_pressure"] = True
@@ -1682,9 +1706,67 @@ class Model:
             starts, ends = by_port[port]
             if right(starts, end) - left(ends, start) > output_cap:
                 packet.fate["slot_pressure"] = True
+
+    # -------------------------------------------------------------------------
+    # Input hold: tready low inside a packet
+    # -------------------------------------------------------------------------
+    def gap_free(self):
+        """Per input, the cycle spans in which its source inserts no gap."""
+        changes = defaultdict(list)
+        for command in self.commands:
+            if command.kind == "pace" and command.args[1].startswith("gaps:"):
+                percent = int(command.args[1].split(":")[1])
+                changes[int(command.args[0])].append((command.time, percent))
+        spans = {}
+        for port in range(NUM_PORTS):
+            free, start = [], 0
+            for time, percent in sorted(changes[port]):
+                if percent and start is not None:
+                    free.append((start, time))
+                    start = None
+                elif not percent and start is None:
+                    start = time + 2
+            if start is not None:
+                free.append((start, INFINITY))
+            spans[port] = free
+        return spans
+
+    def input_hold_pass(self):
+        """An input may hold tready low after STAGED_BEATS payload beats until
+        the slot request is answered. A request at a cap is answered at once,
+        and only one that may find the buffer full waits, up to ADMIT from the
+        header. Checked on sources without gaps, where every cycle without a
+        beat is a tready-low cycle."""
+        r = self.results
+        spans = self.gap_free()
+        longest = {False: None, True: None}
+        for packet in self.packets:
+            if packet.header_cycle is None or packet.cut or packet.err or \
+                    packet.header_keep is not None:
                 continue
-            if right(all_starts, end) - left(all_ends, start) > NUM_SLOTS:
-                packet.fate["slot_pressure"] = True
+            header, last = packet.header_cycle, packet.last_cycle
+            if not any(first <= header and last < end for first, end in spans[packet.port]):
+                continue
+            hold = last - header - SIZE_BYTES[packet.size_code] // 32
+            waits = bool(packet.fate.get("slot_wait"))
+            if waits:
+                period = self.period_at(header)
+                admit = self.register_high(period, REG_ADMIT, header - APB_EFFECT_MAX, header)
+                limit = admit - STAGED_BEATS + HOLD_SLACK
+            else:
+                limit = LOOKUP_MAX + GRANT_CYCLES - STAGED_BEATS + HOLD_SLACK
+            if longest[waits] is None or hold > longest[waits][0]:
+                longest[waits] = (hold, packet)
+            r.check(hold <= limit,
+                    lambda: f"{packet.name()}: input {packet.port} held tready low {hold} "
+                    f"cycles inside the packet (header at cycle {header}), limit {limit} for a "
+                    + ("request that may wait for a free slot" if waits else
+                       "request answered at once"))
+        for waits, name in ((False, "answered at once"), (True, "that may wait for a slot")):
+            if longest[waits] is not None:
+                hold, packet = longest[waits]
+                r.measures[f"longest input hold, requests {name}"] = \
+                    f"{hold} cycles ({packet.name()})"
 
     # -------------------------------------------------------------------------
     # Output stall: tready from the stimulus, tvalid from the output packets

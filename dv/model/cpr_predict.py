@@ -59,6 +59,7 @@ COPY_CYCLES    = 4      # copy-back per dirty entry
 RELEASE_PIPE   = 64     # one round-robin turn beyond the packets of the round
 PRESENT_MAX    = 40     # release to header presented at a ready output
 GRANT_CYCLES   = 8      # request to grant while a slot is free under the caps
+ADMIT_MIN      = 64     # least admission bound the ADMIT register accepts
 SLOT_HOLD      = 16     # last beat read or drop to the slot back on the free list
 ITERATIONS     = 10
 SLOT_ROUNDS    = 16
@@ -566,6 +567,8 @@ class Predictor:
             return 1 <= value <= regs[REG_LAG]
         if address in (REG_STREAM_CAP, REG_OUTPUT_CAP):
             return 1 <= value <= 256
+        if address == REG_ADMIT:
+            return value >= ADMIT_MIN
         return True
 
     def table_write(self, time, record, index, data, strobe):
@@ -1280,7 +1283,8 @@ class Predictor:
 
     def slot_pressure(self):
         """Packets whose grant is not certain: the slots that may be held
-        during their admission bound reach a cap or the buffer size."""
+        while they ask reach a cap or the buffer size. A request at a cap is
+        refused at once, and only one that finds the buffer full waits."""
         risks = set()
         for period in self.periods:
             intervals = defaultdict(list)
@@ -1322,19 +1326,14 @@ class Predictor:
                           for key, records in intervals.items() if key[0] == "port"]
             output_cap_max = max(v for _, v in period.caps[REG_OUTPUT_CAP])
             full = sum(min(value, output_cap_max) for value in port_peaks) > NUM_SLOTS
-            admit_min = min(v for _, v in period.caps[REG_ADMIT])
 
             for a, stream, port in askers:
-                if not full and admit_min > LOOKUP_MAX + GRANT_CYCLES and \
-                        ("stream", stream) not in crowded and ("port", port) not in crowded:
+                if not full and ("stream", stream) not in crowded and \
+                        ("port", port) not in crowded:
                     continue
                 # A request meets at most three others in the round-robin, so a
                 # slot free under both caps when it asks is granted at once
-                admit = self.cap_min(period, REG_ADMIT, a.header, a.l_hi + GRANT_CYCLES)
                 low, high = a.l_lo, a.l_hi + GRANT_CYCLES
-                if admit <= LOOKUP_MAX + GRANT_CYCLES:
-                    risks.add(a.packet.index)
-                    continue
                 stream_cap = self.cap_min(period, REG_STREAM_CAP, low, high)
                 output_cap = self.cap_min(period, REG_OUTPUT_CAP, low, high)
                 # Each count includes the packet itself
@@ -1349,9 +1348,10 @@ class Predictor:
 
     def slot_refusals(self):
         """Packets surely refused a slot: the slots surely held at their
-        stream, their output or in the whole buffer stay at the cap through
-        their admission bound. A packet surely held with a slot keeps it at
-        least from its latest commit to its earliest release."""
+        stream or their output stay at the cap through their request window,
+        or those of the whole buffer stay at its size through their
+        admission bound. A packet surely held with a slot keeps it at least
+        from its latest commit to its earliest release."""
         sure = set()
         for period in self.periods:
             spans = defaultdict(list)
@@ -1384,13 +1384,15 @@ class Predictor:
                                     spans[key].append((low, high))
             steps = {key: held_steps(value) for key, value in spans.items()}
             for a, stream, port in askers:
-                low = a.header
-                high = a.header + self.cap_peak(period, REG_ADMIT, low, low) + GRANT_CYCLES
-                caps = ((("stream", stream), self.cap_peak(period, REG_STREAM_CAP, low, high)),
-                        (("port", port), self.cap_peak(period, REG_OUTPUT_CAP, low, high)),
-                        (("all",), NUM_SLOTS))
-                if any(key in steps and held_min(steps[key], low, high) >= cap
-                       for key, cap in caps):
+                low, high = a.l_lo, a.l_hi + GRANT_CYCLES
+                admit_end = a.header + self.cap_peak(period, REG_ADMIT, a.header, a.header) + \
+                    GRANT_CYCLES
+                bounds = ((("stream", stream), self.cap_peak(period, REG_STREAM_CAP, low, high),
+                           high),
+                          (("port", port), self.cap_peak(period, REG_OUTPUT_CAP, low, high), high),
+                          (("all",), NUM_SLOTS, admit_end))
+                if any(key in steps and held_min(steps[key], low, end) >= cap
+                       for key, cap, end in bounds):
                     sure.add(a.packet.index)
         return sure
 

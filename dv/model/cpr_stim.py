@@ -825,7 +825,7 @@ def scenario_flush_meets_arm(seed=74, offsets=range(-14, 15)):
 
 
 def scenario_admission(seed=47):
-    stim = Stimulus("admission", seed, "Admission-bound drops at a stalled output with a "
+    stim = Stimulus("admission", seed, "Packets of a stalled output refused a slot at a "
                     "small output cap, later filled.")
     boundary = 0x800
     routes = [(0, group, group, 1 if group < 4 else 0, 0x4300 + group) for group in range(8)]
