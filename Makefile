@@ -106,7 +106,7 @@ elab:
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/test/unit_$(t).result)
 # The longest runs start first, because they set the length of a parallel run
 # (their order from the times of the simulation and coverage runs in make ci)
-LONG_TESTS   := target4_short review_r5_stall_gaps review_r5_stall corner_stall throughput target1_short
+LONG_TESTS   := target4_short review_r5_stall_gaps review_r5_stall corner_stall corner_stall_reset throughput target1_short
 TOP_ORDER    := $(foreach t,$(LONG_TESTS),$(filter $(t),$(TOP_TESTS))) \
                 $(filter-out $(LONG_TESTS),$(TOP_TESTS))
 TOP_RESULTS  := $(foreach t,$(TOP_ORDER),$(BUILD)/test/top_$(t).result)

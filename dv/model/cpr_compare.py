@@ -161,8 +161,9 @@ def measure_target4(model, results):
 
 
 def measure_stall(model, results, port=3):
-    """The other outputs carry their load as in target 1."""
-    drops = 0
+    """Each other output carries its load as in target 1, without a drop or
+    a fill through the stall and after it."""
+    drops = defaultdict(int)
     for packet, causes, _, _ in model.drops:
         routes = packet.fate.get("routes", [])
         ports = set()
@@ -171,12 +172,32 @@ def measure_stall(model, results, port=3):
                 for run in period.runs.get(stream, []):
                     ports.add(run.segments[0].port)
         if ports and port not in ports:
-            drops += 1
-    fills = sum(1 for run, _, output, _, _ in model.fill_records if output.port != port)
-    results.measures[f"drops of streams not on output {port}"] = drops
-    results.measures[f"fills on outputs other than {port}"] = fills
-    results.check(drops == 0, f"stall: {drops} packets of other outputs dropped")
-    results.check(fills == 0, f"stall: {fills} fills on other outputs")
+            for other in ports:
+                drops[other] += 1
+    fills = defaultdict(int)
+    for run, _, output, _, _ in model.fill_records:
+        fills[output.port] += 1
+    # The inputs keep the rate of target 1 only while every packet is taken
+    # within one packet time of its start in the stimulus
+    spacing = (1 + SIZE_BYTES[2] // 32) * 256 * CYCLE_HZ / (TARGET1_GBPS * 1e9)
+    for source in range(NUM_PORTS):
+        lags = [(p.header_cycle - p.time, p) for p in model.packets
+                if p.port == source and p.header_cycle is not None]
+        if not lags:
+            continue
+        lag, packet = max(lags, key=lambda item: item[0])
+        results.measures[f"input {source} largest lag behind its schedule"] = \
+            f"{lag} cycles ({packet.name()})"
+        results.check(lag <= spacing, f"stall: input {source} took {packet.name()} {lag} "
+                      f"cycles after its time, more than a packet time of {spacing:.1f}")
+    for other in range(NUM_PORTS):
+        if other == port:
+            continue
+        results.measures[f"output {other} beside the stall"] = \
+            f"{drops[other]} drops, {fills[other]} fills"
+        results.check(drops[other] == 0,
+                      f"stall: {drops[other]} packets of output {other} dropped")
+        results.check(fills[other] == 0, f"stall: {fills[other]} fills on output {other}")
 
 
 def streams_of_output(model, port):
@@ -653,6 +674,8 @@ COVER = {
     "review_r5_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
     "review_r5_stall_gaps": [("slots refused at the stalled output",
                               lambda m: counter(m, 3) >= 1)],
+    "corner_stall_reset": [("slots refused at the stalled output",
+                            lambda m: counter(m, 3) >= 1)],
     "malformed_mix": [("malformed packets counted", lambda m: counter(m, 0) >= 1)],
     "admission": [("no-slot drops filled later",
                    lambda m: counter(m, 3) >= 1 and counter(m, 7) >= 1)],
@@ -706,7 +729,8 @@ def measure_load(model, results):
     results.check(not model.fill_records, lambda: f"load: {len(model.fill_records)} fills")
 
 
-RECOVERY_TESTS = ("corner_stall", "review_r5_stall", "review_r5_stall_gaps")
+RECOVERY_TESTS = ("corner_stall", "review_r5_stall", "review_r5_stall_gaps",
+                  "corner_stall_reset")
 
 TARGETS = {
     "corner_refused": measure_refused,

@@ -49,10 +49,12 @@ DIRECTED_GAPS = (10, 20, 30, 40)
 # Reserved bits of header bytes 1 to 3, byte 1 in bits 23:16
 RESERVED_MASK = 0xF0C0FC
 
-# Admission bound of the stall tests, the least that the recovery bound
-# allows. At the reset bound no packet of the stalled output is refused a slot
-# once it is ready again, so refused positions would not meet the recovery.
+# Admission bound of the stall tests but corner_stall_reset, the least that
+# the register accepts
 STALL_ADMIT = 64
+
+# t_rec of a 50,000-cycle stall under target 1's load at the reset settings
+RESET_RECOVERY = 78323
 
 # Cycles reserved after reset for the table clear, the table writes and the
 # first commit. Traffic starts after it.
@@ -632,6 +634,24 @@ def scenario_review_r5_stall_gaps(seed=69):
     # Recovery is timed from exact pacing in review_r5_stall, so the
     # jittered arrivals get a test of their own
     return scenario_review_r5_stall(seed, gaps=LOAD_GAPS, name="review_r5_stall_gaps")
+
+
+def scenario_corner_stall_reset(seed=76, per_input=3520, stall=50000, lead=4000):
+    stim = Stimulus("corner_stall_reset", seed, f"Output 2 not ready for {stall} cycles while "
+                    "the other three carry the load of target 1, at the reset settings.")
+    boundary = 0x3C000
+    start = start_run(stim, load_routes(), boundary)
+    plan = plan_load(stim, start, per_input // 16, boundary)
+    end = emit(stim, plan, gaps=0)
+    stim.ready(start + lead, 2, "off")
+    stim.ready(start + lead + stall, 2, "on")
+    stim.read(start + lead + stall - 100, REG_OUTPUT_STALL)
+
+    # Recovered: no drop at output 2 from t_rec of the reset settings on
+    recover = start + lead + stall + RESET_RECOVERY
+    stim.comment(f"check: output 2 recovered from cycle {recover}", 0)
+    finish(stim, end + 20000)
+    return stim
 
 
 def scenario_malformed_mix(seed=46, per_input=800):
@@ -1364,6 +1384,7 @@ SCENARIOS = {
     "corner_stall": scenario_corner_stall,
     "review_r5_stall": scenario_review_r5_stall,
     "review_r5_stall_gaps": scenario_review_r5_stall_gaps,
+    "corner_stall_reset": scenario_corner_stall_reset,
     "malformed_mix": scenario_malformed_mix,
     "header_faults": scenario_header_faults,
     "throughput": scenario_throughput,
