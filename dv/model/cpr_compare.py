@@ -15,9 +15,10 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from cpr_model import (COUNTER_NAMES, GRANT_CYCLES, INFINITY, LOOKUP_MAX,  # noqa: E402
-                       LOOKUP_MIN, NUM_PORTS, NUM_SLOTS, PRESENT_SLACK, REG_ADMIT,
-                       REG_OUTPUT_CAP, REG_STREAM_CAP, SIZE_BYTES, WINDOW, Model, Results)
+from cpr_model import (COUNTER_NAMES, GRANT_CYCLES, HOLD_SLACK, INFINITY,  # noqa: E402
+                       LOOKUP_MAX, LOOKUP_MIN, NUM_PORTS, NUM_SLOTS, PRESENT_SLACK, REG_ADMIT,
+                       REG_OUTPUT_CAP, REG_STREAM_CAP, SIZE_BYTES, STAGED_BEATS, WINDOW, Model,
+                       Results)
 from cpr_packet import (StimulusError, parse_log, parse_stimulus, signed32,  # noqa: E402
                         unwrap)
 
@@ -553,6 +554,83 @@ def measure_recovery(model, results, stim_path):
     return port
 
 
+def input_hold(packet):
+    """tready-low cycles inside a packet, on a source without gaps."""
+    return packet.last_cycle - packet.header_cycle - SIZE_BYTES[packet.size_code] // 32
+
+
+def measure_admission_full(model, results):
+    """Once the stalled output holds every slot, a packet of another output
+    that finds no free slot waits ADMIT with its input's tready low and is
+    dropped, and a packet of the stalled output is refused at its cap at
+    once (Interface Specification, sections 3.2, 5 and 11)."""
+    stall = longest_stall(model)
+    if not results.check(stall is not None, "admission: no output is ever held not ready"):
+        return
+    port, stall_first, ready = stall
+    streams = streams_of_output(model, port)
+
+    # Each packet sent on the stalled output held its slot from its last
+    # input beat until the output was ready again
+    held = sorted(p.last_cycle for p in model.packets
+                  if p.header_cycle is not None and "emitted" in p.fate and
+                  p.fate["emitted"][0] in streams)
+    if not results.check(len(held) >= NUM_SLOTS, f"admission: output {port} held "
+                         f"{len(held)} slots, never the whole buffer"):
+        return
+    full = held[NUM_SLOTS - 1] + 1
+    period = model.period_at(full)
+    admit = model.register_low(period, REG_ADMIT, full, ready)
+    results.measures[f"buffer held by output {port}"] = f"cycles {full} to {ready - 1}"
+
+    spans = model.gap_free()
+    waited, refused = [], []
+    for packet in model.packets:
+        header = packet.header_cycle
+        if header is None or packet.err or header < full or \
+                not any(first <= header and packet.last_cycle < end
+                        for first, end in spans[packet.port]):
+            continue
+        mine = any(stream in streams for _, stream in packet.fate.get("routes", []))
+        if mine and header + LOOKUP_MAX + GRANT_CYCLES < ready:
+            refused.append(packet)
+        elif not mine and header + admit < ready:
+            waited.append(packet)
+
+    low, high = admit - STAGED_BEATS - HOLD_SLACK, admit - STAGED_BEATS + HOLD_SLACK
+    for packet in waited:
+        hold = input_hold(packet)
+        results.check("emitted" not in packet.fate,
+                      lambda: f"admission: {packet.name()} sent although no slot was free "
+                      f"from its header to its admission bound")
+        results.check(low <= hold <= high,
+                      lambda: f"admission: {packet.name()} held its input {hold} cycles, "
+                      f"ADMIT {admit} allows {low} to {high} with no free slot")
+    # Dropped at lookup (late) or refused at the cap, neither of which waits
+    limit = LOOKUP_MAX + GRANT_CYCLES - STAGED_BEATS + HOLD_SLACK
+    for packet in refused:
+        hold = input_hold(packet)
+        results.check("emitted" not in packet.fate,
+                      lambda: f"admission: {packet.name()} sent although output {port} was "
+                      f"at its cap")
+        results.check(hold <= limit,
+                      lambda: f"admission: {packet.name()} held its input {hold} cycles at "
+                      f"the cap of output {port}, limit {limit}")
+    for name, group in (("of other outputs that waited for a free slot", waited),
+                        (f"of output {port} at its cap", refused)):
+        holds = [input_hold(p) for p in group]
+        results.measures[f"packets {name}"] = (
+            f"{len(group)}, input held {min(holds)} to {max(holds)} cycles" if holds else "0")
+        results.check(len(group) >= 16, f"admission: only {len(group)} packets {name}")
+    results.measures["ADMIT in force"] = f"{admit} cycles"
+    results.check(counter(model, 3) >= len(waited),
+                  f"admission: no slot counter {counter(model, 3)} below the "
+                  f"{len(waited)} packets that waited for a free slot")
+    results.check(counter(model, 7) >= len(waited),
+                  f"admission: fills counter {counter(model, 7)} below the {len(waited)} "
+                  f"positions refused a slot")
+
+
 def waiting_intervals(model, port):
     """Merged cycles in which some packet of the output surely waited: from
     the cycle its position was surely releasable, plus the first-header
@@ -733,6 +811,7 @@ RECOVERY_TESTS = ("corner_stall", "review_r5_stall", "review_r5_stall_gaps",
                   "corner_stall_reset")
 
 TARGETS = {
+    "admission_full": measure_admission_full,
     "corner_refused": measure_refused,
     "load_256": measure_load,
     "load_512": measure_load,

@@ -858,6 +858,43 @@ def scenario_admission(seed=47):
     return stim
 
 
+def scenario_admission_full(seed=77, slices=52, stall=20000):
+    stim = Stimulus("admission_full", seed, "Output 1 stalled until its streams hold every "
+                    "slot: its packets are refused at its cap at once, those of the other "
+                    "outputs wait ADMIT for a free slot and leave as fills. ADMIT below 64 "
+                    "is refused.")
+    boundary = 0xA00
+    routes = []
+    for port in range(4):
+        for group in range(4):
+            stream = 4 * port + group
+            routes.append((port, group, stream, 1, 0x4500 + stream))
+        routes.append((port, 4, 16 + port, 0, 0x4510 + port))
+        routes.append((port, 5, 20 + port, 2 + port % 2, 0x4514 + port))
+    start = start_run(stim, routes, boundary, stream_cap=256, output_cap=256, admit=200)
+
+    # ADMIT range, then the bound of the test
+    stim.write(100, REG_ADMIT, 63)
+    stim.read(100, REG_ADMIT)
+    stim.write(100, REG_ADMIT, 64)
+    stim.read(100, REG_ADMIT)
+    stim.write(100, REG_ADMIT, 0x10003F)
+    stim.read(100, REG_ADMIT)
+    stim.write(100, REG_ADMIT, 200)
+    stim.read(100, REG_ADMIT)
+
+    # The first 16 slices fill the window of each of the 16 streams of
+    # output 1, 256 slots, and the later ones meet its cap
+    stim.ready(start - 100, 1, "off")
+    plan = plan_load(stim, start, slices, boundary, groups=6)
+    end = emit(stim, plan, gaps=0)
+    ready = start + stall
+    stim.ready(ready, 1, "on")
+    stim.read(ready - 100, REG_OUTPUT_STALL)
+    finish(stim, max(end, ready) + 20000)
+    return stim
+
+
 def scenario_caps(seed=48):
     stim = Stimulus("caps", seed, "Stream cap and output cap reached behind holes.")
     boundary = 0x900
@@ -1390,6 +1427,7 @@ SCENARIOS = {
     "throughput": scenario_throughput,
     "flush_meets_arm": scenario_flush_meets_arm,
     "admission": scenario_admission,
+    "admission_full": scenario_admission_full,
     "caps": scenario_caps,
     "output_disable": scenario_output_disable,
     "reset_midtraffic": scenario_reset_midtraffic,
