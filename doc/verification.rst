@@ -139,6 +139,7 @@ last beat taken to commit                   1 to 24 cycles               section
 APB completion to effect                    0 to 6 cycles                section 3.4
 fill decision after t_due                   T x TICK to T x TICK + 128   sections 7.2 and 18
 flush or overrun step to the decision       0 to 8 cycles                sections 7.3 and 9
+lookup to the answer of the slot request    0 to 8 cycles                sections 5 and 11
 releasable to released                      one round-robin round        sections 3.3 and 8.3
 released to header presented                up to 40 cycles              section 18, target 2
 table clear after reset                     1,024 to 1,032 cycles        section 10.6
@@ -166,8 +167,11 @@ it. The open outcomes are bounded as follows:
 - Of two packets for one position whose commit windows meet, either may be
   held (section 17).
 - A packet may lose its slot only when the slots that can be held while it
-  asks reach the stream cap, the output cap or the buffer. Its position is
-  then open between the packet and a fill (sections 5, 8.4 and 11). A refused
+  asks, from its lookup to the answer of its request, reach the stream cap,
+  the output cap or the buffer. A request at a cap is refused at once, so the
+  caps count in that span alone, and only a request that finds the buffer
+  full waits through ADMIT. Its position is then open between the packet and
+  a fill (sections 5, 8.4 and 11). A refused
   packet that ends correctly is still committed without a slot. Beyond the
   window it overruns and moves the force point like any other overrun.
   Inside it, when it commits first to a free position that is not decided,
@@ -191,12 +195,13 @@ it. The open outcomes are bounded as follows:
   packet is flagged, at most 16 times. The first packet that is truly
   refused is flagged by then, because its count includes every refusal
   before it.
-- A packet is surely refused when the slots surely held at its stream, its
-  output or in the buffer stay at the cap through its whole admission bound.
-  A packet surely held with a slot counts from its latest commit to its
+- A packet is surely refused when the slots surely held at its stream or its
+  output stay at the cap from its lookup to the answer of its request, or when
+  the slots surely held in the buffer fill it through its whole admission
+  bound. A packet surely held with a slot counts from its latest commit to its
   earliest release. When such a packet commits first to its position, the
-  entry is a fill and not open. The model finds these after the flagging
-  has settled and walks the streams once more.
+  entry is a fill and not open. The model finds these after the flagging has
+  settled and walks the streams once more.
 - An overrun is decided against the head at the commit, bounded by the
   earliest and latest release of position s - W. Positions below the force
   point are decided in the commit window of the overrunning packet
@@ -254,23 +259,25 @@ crc               CRC-32 of the payload as the log carries it
 pkt, line         input packet index and stimulus line of a real packet
 ================  ================================================
 
-The compare prints ``predict: N entries, K open`` so that a test whose list
-is mostly open can be seen. The tests whose lists are widest are listed
-below, from make test. Their entries are open where the slot bound of section
-2.2 cannot decide whether a packet got its slot. Most of load_256_full is
-open although it drops nothing, because its inputs run back to back and the
+The compare prints ``predict: N entries, K open`` so that a test whose list is
+mostly open can be seen. The tests whose lists are widest are listed below,
+from make one for each test. Their entries are open where the slot bound of
+section 2.2 cannot decide whether a packet got its slot. Most of load_256_full
+is open although it drops nothing, because its inputs run back to back and the
 bound counts every slot that may be held while a packet asks.
 
 ====================  =======  ============
 Test                  Entries  Open entries
 ====================  =======  ============
 load_256_full         16,000   15,710
-admission             960      715
+admission             960      498
+admission_full        1,248    892
 malformed_mix         3,074    2,174
 flush_meets_arm       2,502    821
 corner_stall          14,464   2,773
 review_r5_stall       19,200   2,822
 review_r5_stall_gaps  19,200   2,822
+corner_stall_reset    14,080   2,821
 target1_short         8,000    0
 target4_short         50,887   0
 ====================  =======  ============
@@ -322,6 +329,8 @@ release before the first output beat        3 or more         release, read and 
 release ahead of the first output beat      3 packets and 40  descriptor queue and output FIFO of the egress
                                             ready cycles      (Campobasso-PR Microarchitecture, section 6)
 overrun commit to the decisions below F     0 to 8            stream pipeline
+lookup to the answer of the slot request    0 to 8            round-robin of four inputs, one grant a cycle
+end of a slot wait to tready high           0 to 8            input staging FIFO
 table clear after reset                     1,024 +/- 32      specification of the table clear
 copy-back per dirty entry                   up to 4           single-port table RAM
 ==========================================  ================  =============================================
@@ -329,7 +338,9 @@ copy-back per dirty entry                   up to 4           single-port table 
 Slot occupancy is bounded from the log. A packet holds its slot from its
 lookup until the last beat of its output, or until its commit when it is
 dropped. A slot refusal (no slot) is accepted only where this bound reaches
-the stream cap, the output cap or the buffer size within the admission bound.
+the stream cap, the output cap or the buffer size between the lookup and the
+answer of the request, because a request at a cap is refused at once and a
+request that finds a free slot is granted.
 A refused packet that ends correctly is still classified at its commit. Its
 possible overrun moves the force point as any other does, and it takes the no
 slot cause alone in the assignment of causes to the counters. Inside the
@@ -346,6 +357,14 @@ of its stream whose first output beat comes later than the release lead
 above after its commit. With or without a slot it then moved F past its
 position, and a packet committed more than 8 cycles later for a position
 below it must not be sent.
+
+The hold of an input is checked on every packet whose source has no gaps, so
+that each cycle between its header and its last beat without a beat is a
+cycle of tready low. After its 16 staged payload beats an input may hold
+tready low until its request is answered, which is at most 16 cycles after
+these beats when the request is answered at once. A packet whose request may
+find the buffer full may hold it to its admission bound, ADMIT less the 16
+beats. Each limit has the 8 cycles of the window above added.
 
 Commit completion cannot be seen at the ports. It is taken from the first APB
 transfer that shows it (a STATUS read with the commit bits clear, or an
@@ -372,6 +391,8 @@ The scoreboard checks the following for every test:
    ARMED_BOUNDARY, IRQ_STATUS bits against the events since their last clear,
    and the irq level at each IRQ_STATUS read.
 7. No violation line, no unparsed line, and a closing end line.
+8. On an input without gaps, tready low inside a packet for no longer than
+   its slot request allows (section 3.1).
 
 A check that cannot run (missing file, crash of the model, unparsed line)
 counts as a failure. The compare prints one line per failure and closes with
@@ -417,7 +438,10 @@ corner_stall               output 3 not ready for 50,000 cycles, the other outpu
 review_r5_stall            output 3 not ready for 50,000 cycles under the load of target 1,     R5
                            recovery within t_rec (section 5.1)
 malformed_mix              every malformed kind and the input fill flag mixed into load         framing, R9
-admission                  admission-bound drops at a stalled output, filled later              no slot
+admission                  refusals at the small output cap of a stalled output, filled later   no slot
+admission_full             a stalled output holding every slot: the other outputs' packets      no slot, ADMIT
+                           wait ADMIT with tready low, its own are refused at once, ADMIT
+                           writes below 64 refused (section 5.3)
 caps                       stream cap and output cap reached behind holes                       caps
 output_disable             tready low in mid-packet, output disabled, its streams moved by a    R8
                            commit that retires, packet completes when tready returns
@@ -438,6 +462,9 @@ review_r5                  lost packet with T longer than the window, one overru
 review_r7                  one board stepped ahead by J + 1, sequence errors on it only         R7
 review_r5_stall_gaps       review_r5_stall with mid-packet input gaps, every drop after the     R5
                            stall classified by its rule (section 5.2)
+corner_stall_reset         output 2 not ready for 50,000 cycles under the load of target 1      corner case, R5
+                           without input gaps, no register of the slot rules written, each
+                           other output without drop or fill, recovery within t_rec
 throughput                 twelve backlogged streams on one output, tready patterns 110 and     output throughput
                            thirty-one ones and a zero, at each payload size, no lost cycle
 header_faults              partial tkeep on header beats alone and with every header fault,     framing
@@ -449,15 +476,15 @@ flush_meets_arm            flush written 14 cycles before to 14 cycles after com
 
 Random user flags on every packet cover R9 in all tests. Every test that
 carries traffic, except the timed target runs (target1, target2, target3,
-target4 and their short forms) and review_r5_stall, has random mid-packet
-gaps on its inputs, and every output is checked for independence from
-tready in every test. The expected list of section 2 is predicted for every
-test but target4. On its full run of 1,000 commits the slot bound of
-section 2.2 does not settle: once the commit windows widen late in the run,
-every packet that may lose its slot leaves a hole that raises the counts of
-later requests, and the rounds flag more packets each time. target4_short
-runs the same scenario with 60 commits against its predicted list, and
-target4 is checked by the scoreboard alone.
+target4 and their short forms), review_r5_stall, corner_stall_reset and
+admission_full, has random mid-packet gaps on its inputs, and every output is
+checked for independence from tready in every test. The expected list of
+section 2 is predicted for every test but target4. On its full run of 1,000
+commits the slot bound of section 2.2 does not settle: once the commit windows
+widen late in the run, every packet that may lose its slot leaves a hole that
+raises the counts of later requests, and the rounds flag more packets each
+time. target4_short runs the same scenario with 60 commits against its
+predicted list, and target4 is checked by the scoreboard alone.
 
 target1_short and target4_short are the short forms of target1 and target4.
 Each runs the same scenario, with 2,000 packets per input and with 60
@@ -548,8 +575,10 @@ A stall test fails when any of the following holds:
 - the load of the output ends before t_rec after the output is ready,
 - the last drop of the output comes later than t_rec after it is ready,
 - drops at the output do not stop,
-- a packet of another output is dropped, or a fill is sent on another output
-  (invariant 5).
+- a packet of another output is dropped, or a fill is sent on another
+  output, counted for each output on its own (invariant 5),
+- an input takes a packet more than one packet time (54.07 cycles) after its
+  start in the stimulus, so that it no longer carries the rate of target 1.
 
 Every drop must also be allowed by the rules of sections 5, 7 and 8 of the
 specification (sections 2 and 3 of this plan). Both checks were shown to
@@ -559,57 +588,108 @@ drop, 68,412 cycles after ready, was reported beyond it. With the bound set
 to t_1 alone, the a_k window started inside the recovery and conditions 2
 and 3 were reported as not met.
 
-All three tests run at the reset values of LAG (4), JUMP (4), TIMEOUT
-(100 us), STREAM_CAP (16) and OUTPUT_CAP (96), with ADMIT = 64 cycles, the
-least that the bound allows. At the reset ADMIT of 1,024 cycles no packet of
-the stalled output is refused a slot once it is ready again, so the refused
-positions would not take part in the recovery. The results of make test are
-listed below.
+corner_stall, review_r5_stall and review_r5_stall_gaps run at the reset
+values of LAG (4), JUMP (4), TIMEOUT (100 us), STREAM_CAP (16) and
+OUTPUT_CAP (96), with ADMIT = 64 cycles, the least that the register
+accepts. corner_stall_reset writes none of these registers, so ADMIT keeps
+its reset value of 1,024 cycles, and its inputs have no gaps, so that the
+hold of every input packet is checked (section 3.1). The results of
+make one for each test are listed below.
 
 ====================  =============  =====================  =================  ======  =====  ===
 Test                  t_rec          Last drop after ready  Drops after ready  Sum a   a_max  O
 ====================  =============  =====================  =================  ======  =====  ===
-corner_stall          78,200 cycles  68,574 cycles          1,151              53      6      105
-review_r5_stall       78,333 cycles  68,412 cycles          1,148              54      7      102
-review_r5_stall_gaps  78,333 cycles  68,412 cycles          1,148              54      7      102
+corner_stall          78,200 cycles  68,520 cycles          1,152              53      6      105
+review_r5_stall       78,333 cycles  69,060 cycles          1,149              54      7      102
+review_r5_stall_gaps  78,333 cycles  69,060 cycles          1,149              54      7      102
+corner_stall_reset    78,333 cycles  67,110 cycles          1,119              54      6      101
 ====================  =============  =====================  =================  ======  =====  ===
 
-In each test drops stopped, and the other outputs had no drop and no fill.
-The bound is its second term t_2 in each, from S = 16, P_s = 864 cycles,
-P = 32 and b_c = 4.31, so the sum of a_k may reach 69. The simulation and
-compare of each test take between one and four minutes of wall time,
-depending on the load of the machine.
+In each test drops stopped, each other output had no drop and no fill, and
+every input took each packet in the cycle of its start in the stimulus. The
+bound is its second term t_2 in each, from S = 16, P_s = 864 cycles, P = 32
+and b_c = 4.31, so the sum of a_k may reach 69. No input of
+corner_stall_reset or review_r5_stall held tready low inside a packet. The
+simulation and compare of each test take between two and five minutes of
+wall time, depending on the load of the machine.
+
+corner_stall_reset was also run once on the RTL in which a request at a cap
+waited through ADMIT, with the same stimulus and compare. Every input then
+fell up to 37,116 cycles behind its schedule, and 224 packets held their
+input for 1,009 cycles each, so the test failed on the lag and hold checks
+alone. The other outputs had no drop and no fill in that run, because every
+input fell behind alike and G with them.
 
 5.2 Drops after the stall
 -------------------------
 
-The compare classifies each drop of the stalled output after the stall by
-the first rule that it surely meets at the ports, in the order below. The
-counts were measured by make test. review_r5_stall and review_r5_stall_gaps
-gave the same counts, because the mid-packet gaps move last beats but not the
-headers of the paced load, and a refused position no longer waits for its
-timeout.
+The compare classifies each drop of the stalled output after the stall by the
+first rule that it surely meets at the ports, in the order below. The counts
+were measured by make one for each test. review_r5_stall and
+review_r5_stall_gaps gave the same counts, because the mid-packet gaps move
+last beats but not the headers of the paced load, and a refused position no
+longer waits for its timeout.
 
-=================================================  ===========  ===============  ============
-Rule surely met                                    Sections     review_r5_stall  corner_stall
-=================================================  ===========  ===============  ============
-overrun, beyond the window at its commit           7.4 and 8.1  1,071            1,072
-no slot, a cap reached in its admission bound      5 and 11     32               24
-late, below the force point of an earlier overrun  7.3 and 8.1  45               55
-late, position decided before its commit           7.2 and 8.1  0                0
-none at the ports, allowed by the timing windows                0                0
-=================================================  ===========  ===============  ============
+=================================================  ===========  ===============  ============  ==================
+Rule surely met                                    Sections     review_r5_stall  corner_stall  corner_stall_reset
+=================================================  ===========  ===============  ============  ==================
+overrun, beyond the window at its commit           7.4 and 8.1  1,071            1,072         1,040
+no slot, a cap held through its request            5 and 11     14               15            24
+no slot, the buffer full through its bound         5 and 11     0                0             0
+late, below the force point of an earlier overrun  7.3 and 8.1  45               55            44
+late, position decided before its commit           7.2 and 8.1  0                0             0
+none at the ports, allowed by the timing windows                19               10            11
+=================================================  ===========  ===============  ============  ==================
 
 A packet is beyond the window when its position is W or more past the first
 position of its stream whose first output beat comes later than two packets
-and 32 cycles after the packet's latest commit. A release can run ahead of
-its output beats by the packet on the wire and the one being read, as the
+and 32 cycles after the packet's latest commit. A release can run ahead of its
+output beats by the packet on the wire and the one being read, as the
 descriptor queue of the egress holds two (Campobasso-PR Microarchitecture,
-section 6). A cap is reached when the packets later sent on the output or
-stream fill it, each counted from its last input beat until 32 ready cycles
-before its last output beat, which covers the output FIFO and the read
-pipeline. A position is decided when its expiry window or the fill sent for
-it precedes the commit.
+section 6). A cap is held through the request when the packets later sent on
+the output or stream fill it at every cycle from 2 to 32 cycles after the
+header, the lookup window and the answer of the request. Each such packet is
+counted from its last input beat until 32 ready cycles before its last output
+beat, which covers the output FIFO and the read pipeline. The buffer is full
+through the bound when those packets fill all 256 slots from 2 cycles after
+the header to ADMIT after it. A position is decided when its expiry window or
+the fill sent for it precedes the commit.
+
+5.3 Admission bound
+-------------------
+
+admission_full routes four streams of each input to output 1, which is not
+ready from before the traffic, and one stream of each input to each of the
+other outputs, with STREAM_CAP and OUTPUT_CAP at 256 and ADMIT at 200
+cycles. Every input carries six packets per slice without gaps. Every packet
+later sent on output 1 held its slot from its last input beat until the
+output was ready again, so the buffer is surely full from the last beat of
+the 256th of them. From that cycle until the output is ready the test
+requires the following:
+
+- a packet of another output whose bound ends before the output is ready is
+  not sent, and its input holds tready low for ADMIT less the 16 staged
+  beats, within 8 cycles either way,
+- a packet of output 1 is not sent and holds its input no longer than a
+  request answered at once (section 3.1), whether it was refused at the cap
+  or dropped as late at its lookup,
+- each group has at least 16 packets, the no slot counter counts at least
+  the packets that waited, and the fills counter at least as many.
+
+Before the traffic the test writes ADMIT with 63, 64 and 0x10003F, whose
+field is 63, and reads it after each write. The values below 64 must get
+pslverr and leave the register unchanged. The results of make one are
+listed below.
+
+===========================================  ==========================
+Measure                                      admission_full
+===========================================  ==========================
+buffer surely full                           cycles 8,770 to 22,999
+packets of other outputs that waited         199, input held 185 cycles
+packets of output 1 at its cap               401, input held 0 cycles
+counters at the end                          no slot 432, late 265,
+                                             overrun 83, fills 555
+===========================================  ==========================
 
 6 Cover Points
 ==============
@@ -630,6 +710,9 @@ corner_fill_then_packet    a late packet after its fill
 corner_duplicate_held      a duplicate and a late copy
 corner_refused             two no-slot drops, a duplicate, a late packet and two fills
 corner_stall               slots refused at the stalled output
+corner_stall_reset         slots refused at the stalled output
+admission_full             16 packets that waited for a free slot and 16 at the stalled
+                           output's cap (section 5.3)
 malformed_mix              malformed packets counted
 admission                  no-slot drops and fills
 caps                       no-slot drops at a cap
@@ -663,6 +746,12 @@ The model does not check the following:
   range.
 - Packets held behind a hole that never becomes due when the log ends. They
   are reported as still held and not counted as lost.
+- The hold of an input where its source has gaps, because the log carries
+  no per-cycle trace of the inputs. Of the stall tests only review_r5_stall
+  and corner_stall_reset are checked for it.
+- The cycle of a refusal at a cap. A refusal is accepted from the lookup to
+  8 cycles after the latest lookup, and a hold up to 24 cycles after the
+  staged beats passes as a request answered at once.
 - How soon a refused head leaves. The model requires it to leave by the end
   of the log, and corner_refused requires it to leave before the timeout of
   its position, but no cycle bound is checked.
