@@ -15,9 +15,10 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from cpr_model import (COUNTER_NAMES, INFINITY, LOOKUP_MAX, NUM_PORTS,  # noqa: E402
-                       NUM_SLOTS, PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STREAM_CAP,
-                       SIZE_BYTES, WINDOW, Model, Results)
+from cpr_model import (COUNTER_NAMES, GRANT_CYCLES, HOLD_SLACK, INFINITY,  # noqa: E402
+                       LOOKUP_MAX, LOOKUP_MIN, NUM_PORTS, NUM_SLOTS, PRESENT_SLACK, REG_ADMIT,
+                       REG_OUTPUT_CAP, REG_STREAM_CAP, SIZE_BYTES, STAGED_BEATS, WINDOW, Model,
+                       Results)
 from cpr_packet import (StimulusError, parse_log, parse_stimulus, signed32,  # noqa: E402
                         unwrap)
 
@@ -161,8 +162,9 @@ def measure_target4(model, results):
 
 
 def measure_stall(model, results, port=3):
-    """The other outputs carry their load as in target 1."""
-    drops = 0
+    """Each other output carries its load as in target 1, without a drop or
+    a fill through the stall and after it."""
+    drops = defaultdict(int)
     for packet, causes, _, _ in model.drops:
         routes = packet.fate.get("routes", [])
         ports = set()
@@ -171,12 +173,32 @@ def measure_stall(model, results, port=3):
                 for run in period.runs.get(stream, []):
                     ports.add(run.segments[0].port)
         if ports and port not in ports:
-            drops += 1
-    fills = sum(1 for run, _, output, _, _ in model.fill_records if output.port != port)
-    results.measures[f"drops of streams not on output {port}"] = drops
-    results.measures[f"fills on outputs other than {port}"] = fills
-    results.check(drops == 0, f"stall: {drops} packets of other outputs dropped")
-    results.check(fills == 0, f"stall: {fills} fills on other outputs")
+            for other in ports:
+                drops[other] += 1
+    fills = defaultdict(int)
+    for run, _, output, _, _ in model.fill_records:
+        fills[output.port] += 1
+    # The inputs keep the rate of target 1 only while every packet is taken
+    # within one packet time of its start in the stimulus
+    spacing = (1 + SIZE_BYTES[2] // 32) * 256 * CYCLE_HZ / (TARGET1_GBPS * 1e9)
+    for source in range(NUM_PORTS):
+        lags = [(p.header_cycle - p.time, p) for p in model.packets
+                if p.port == source and p.header_cycle is not None]
+        if not lags:
+            continue
+        lag, packet = max(lags, key=lambda item: item[0])
+        results.measures[f"input {source} largest lag behind its schedule"] = \
+            f"{lag} cycles ({packet.name()})"
+        results.check(lag <= spacing, f"stall: input {source} took {packet.name()} {lag} "
+                      f"cycles after its time, more than a packet time of {spacing:.1f}")
+    for other in range(NUM_PORTS):
+        if other == port:
+            continue
+        results.measures[f"output {other} beside the stall"] = \
+            f"{drops[other]} drops, {fills[other]} fills"
+        results.check(drops[other] == 0,
+                      f"stall: {drops[other]} packets of output {other} dropped")
+        results.check(fills[other] == 0, f"stall: {fills[other]} fills on output {other}")
 
 
 def streams_of_output(model, port):
@@ -331,13 +353,14 @@ class SlotCount:
         self.starts = sorted(first for first, _ in spans)
         self.ends = sorted(last for _, last in spans)
 
-    def peak(self, first, last):
-        best = 0
-        index = bisect.bisect_left(self.starts, first)
-        points = [first] + self.starts[index:bisect.bisect_right(self.starts, last)]
-        for cycle in points:
-            held = bisect.bisect_right(self.starts, cycle) - bisect.bisect_right(self.ends, cycle)
-            best = max(best, held)
+    def low(self, first, last):
+        """Fewest slots held at any cycle from first to last."""
+        right = bisect.bisect_right
+        best = right(self.starts, first) - right(self.ends, first)
+        index = right(self.ends, first)
+        for cycle in self.ends[index:right(self.ends, last)]:
+            held = right(self.starts, cycle) - right(self.ends, cycle)
+            best = min(best, held)
         return best
 
 
@@ -376,6 +399,7 @@ def classify_drops(model, placed, caps):
         span = (packet.last_cycle, free)
         spans[("stream", stream)].append(span)
         spans[("port", outputs[0].port)].append(span)
+        spans[("all",)].append(span)
     counts = {key: SlotCount(value) for key, value in spans.items()}
 
     kinds = defaultdict(int)
@@ -394,12 +418,17 @@ def classify_drops(model, placed, caps):
         port = run.segment(position).port
         admit = model.register_low(period, REG_ADMIT, packet.header_cycle,
                                    packet.header_cycle + 1)
-        first, last = packet.header_cycle, packet.header_cycle + admit + LOOKUP_MAX
+        first = packet.header_cycle + LOOKUP_MIN
+        request_end = packet.header_cycle + LOOKUP_MAX + GRANT_CYCLES
         stream_count = counts.get(("stream", stream))
         port_count = counts.get(("port", port))
-        if (port_count and port_count.peak(first, last) >= output_cap) or \
-                (stream_count and stream_count.peak(first, last) >= stream_cap):
-            kinds["no slot, a cap surely reached in its admission bound"] += 1
+        all_count = counts.get(("all",))
+        if (port_count and port_count.low(first, request_end) >= output_cap) or \
+                (stream_count and stream_count.low(first, request_end) >= stream_cap):
+            kinds["no slot, a cap surely reached through its request"] += 1
+            continue
+        if all_count and all_count.low(first, packet.header_cycle + admit) >= NUM_SLOTS:
+            kinds["no slot, the buffer surely full through its admission bound"] += 1
             continue
         dec_lo, dec_hi = model.expiry_window(period, run, position)
         outputs = run.outputs.get(position)
@@ -525,6 +554,83 @@ def measure_recovery(model, results, stim_path):
     return port
 
 
+def input_hold(packet):
+    """tready-low cycles inside a packet, on a source without gaps."""
+    return packet.last_cycle - packet.header_cycle - SIZE_BYTES[packet.size_code] // 32
+
+
+def measure_admission_full(model, results):
+    """Once the stalled output holds every slot, a packet of another output
+    that finds no free slot waits ADMIT with its input's tready low and is
+    dropped, and a packet of the stalled output is refused at its cap at
+    once (Interface Specification, sections 3.2, 5 and 11)."""
+    stall = longest_stall(model)
+    if not results.check(stall is not None, "admission: no output is ever held not ready"):
+        return
+    port, stall_first, ready = stall
+    streams = streams_of_output(model, port)
+
+    # Each packet sent on the stalled output held its slot from its last
+    # input beat until the output was ready again
+    held = sorted(p.last_cycle for p in model.packets
+                  if p.header_cycle is not None and "emitted" in p.fate and
+                  p.fate["emitted"][0] in streams)
+    if not results.check(len(held) >= NUM_SLOTS, f"admission: output {port} held "
+                         f"{len(held)} slots, never the whole buffer"):
+        return
+    full = held[NUM_SLOTS - 1] + 1
+    period = model.period_at(full)
+    admit = model.register_low(period, REG_ADMIT, full, ready)
+    results.measures[f"buffer held by output {port}"] = f"cycles {full} to {ready - 1}"
+
+    spans = model.gap_free()
+    waited, refused = [], []
+    for packet in model.packets:
+        header = packet.header_cycle
+        if header is None or packet.err or header < full or \
+                not any(first <= header and packet.last_cycle < end
+                        for first, end in spans[packet.port]):
+            continue
+        mine = any(stream in streams for _, stream in packet.fate.get("routes", []))
+        if mine and header + LOOKUP_MAX + GRANT_CYCLES < ready:
+            refused.append(packet)
+        elif not mine and header + admit < ready:
+            waited.append(packet)
+
+    low, high = admit - STAGED_BEATS - HOLD_SLACK, admit - STAGED_BEATS + HOLD_SLACK
+    for packet in waited:
+        hold = input_hold(packet)
+        results.check("emitted" not in packet.fate,
+                      lambda: f"admission: {packet.name()} sent although no slot was free "
+                      f"from its header to its admission bound")
+        results.check(low <= hold <= high,
+                      lambda: f"admission: {packet.name()} held its input {hold} cycles, "
+                      f"ADMIT {admit} allows {low} to {high} with no free slot")
+    # Dropped at lookup (late) or refused at the cap, neither of which waits
+    limit = LOOKUP_MAX + GRANT_CYCLES - STAGED_BEATS + HOLD_SLACK
+    for packet in refused:
+        hold = input_hold(packet)
+        results.check("emitted" not in packet.fate,
+                      lambda: f"admission: {packet.name()} sent although output {port} was "
+                      f"at its cap")
+        results.check(hold <= limit,
+                      lambda: f"admission: {packet.name()} held its input {hold} cycles at "
+                      f"the cap of output {port}, limit {limit}")
+    for name, group in (("of other outputs that waited for a free slot", waited),
+                        (f"of output {port} at its cap", refused)):
+        holds = [input_hold(p) for p in group]
+        results.measures[f"packets {name}"] = (
+            f"{len(group)}, input held {min(holds)} to {max(holds)} cycles" if holds else "0")
+        results.check(len(group) >= 16, f"admission: only {len(group)} packets {name}")
+    results.measures["ADMIT in force"] = f"{admit} cycles"
+    results.check(counter(model, 3) >= len(waited),
+                  f"admission: no slot counter {counter(model, 3)} below the "
+                  f"{len(waited)} packets that waited for a free slot")
+    results.check(counter(model, 7) >= len(waited),
+                  f"admission: fills counter {counter(model, 7)} below the {len(waited)} "
+                  f"positions refused a slot")
+
+
 def waiting_intervals(model, port):
     """Merged cycles in which some packet of the output surely waited: from
     the cycle its position was surely releasable, plus the first-header
@@ -646,8 +752,10 @@ COVER = {
     "review_r5_stall": [("slots refused at the stalled output", lambda m: counter(m, 3) >= 1)],
     "review_r5_stall_gaps": [("slots refused at the stalled output",
                               lambda m: counter(m, 3) >= 1)],
+    "corner_stall_reset": [("slots refused at the stalled output",
+                            lambda m: counter(m, 3) >= 1)],
     "malformed_mix": [("malformed packets counted", lambda m: counter(m, 0) >= 1)],
-    "admission": [("admission drops filled later",
+    "admission": [("no-slot drops filled later",
                    lambda m: counter(m, 3) >= 1 and counter(m, 7) >= 1)],
     "caps": [("slots refused by a cap", lambda m: counter(m, 3) >= 1)],
     "output_disable": [("releases discarded", lambda m: counter(m, 8) >= 1),
@@ -699,9 +807,11 @@ def measure_load(model, results):
     results.check(not model.fill_records, lambda: f"load: {len(model.fill_records)} fills")
 
 
-RECOVERY_TESTS = ("corner_stall", "review_r5_stall", "review_r5_stall_gaps")
+RECOVERY_TESTS = ("corner_stall", "review_r5_stall", "review_r5_stall_gaps",
+                  "corner_stall_reset")
 
 TARGETS = {
+    "admission_full": measure_admission_full,
     "corner_refused": measure_refused,
     "load_256": measure_load,
     "load_512": measure_load,

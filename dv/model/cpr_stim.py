@@ -49,10 +49,12 @@ DIRECTED_GAPS = (10, 20, 30, 40)
 # Reserved bits of header bytes 1 to 3, byte 1 in bits 23:16
 RESERVED_MASK = 0xF0C0FC
 
-# Admission bound of the stall tests, the least that the recovery bound
-# allows. At the reset bound no packet of the stalled output is refused a slot
-# once it is ready again, so refused positions would not meet the recovery.
+# Admission bound of the stall tests but corner_stall_reset, the least that
+# the register accepts
 STALL_ADMIT = 64
+
+# t_rec of a 50,000-cycle stall under target 1's load at the reset settings
+RESET_RECOVERY = 78323
 
 # Cycles reserved after reset for the table clear, the table writes and the
 # first commit. Traffic starts after it.
@@ -634,6 +636,24 @@ def scenario_review_r5_stall_gaps(seed=69):
     return scenario_review_r5_stall(seed, gaps=LOAD_GAPS, name="review_r5_stall_gaps")
 
 
+def scenario_corner_stall_reset(seed=76, per_input=3520, stall=50000, lead=4000):
+    stim = Stimulus("corner_stall_reset", seed, f"Output 2 not ready for {stall} cycles while "
+                    "the other three carry the load of target 1, at the reset settings.")
+    boundary = 0x3C000
+    start = start_run(stim, load_routes(), boundary)
+    plan = plan_load(stim, start, per_input // 16, boundary)
+    end = emit(stim, plan, gaps=0)
+    stim.ready(start + lead, 2, "off")
+    stim.ready(start + lead + stall, 2, "on")
+    stim.read(start + lead + stall - 100, REG_OUTPUT_STALL)
+
+    # Recovered: no drop at output 2 from t_rec of the reset settings on
+    recover = start + lead + stall + RESET_RECOVERY
+    stim.comment(f"check: output 2 recovered from cycle {recover}", 0)
+    finish(stim, end + 20000)
+    return stim
+
+
 def scenario_malformed_mix(seed=46, per_input=800):
     stim = Stimulus("malformed_mix", seed, "Malformed packets of every kind mixed into load, "
                     "counters checked.")
@@ -825,7 +845,7 @@ def scenario_flush_meets_arm(seed=74, offsets=range(-14, 15)):
 
 
 def scenario_admission(seed=47):
-    stim = Stimulus("admission", seed, "Admission-bound drops at a stalled output with a "
+    stim = Stimulus("admission", seed, "Packets of a stalled output refused a slot at a "
                     "small output cap, later filled.")
     boundary = 0x800
     routes = [(0, group, group, 1 if group < 4 else 0, 0x4300 + group) for group in range(8)]
@@ -835,6 +855,43 @@ def scenario_admission(seed=47):
     stim.ready(start + 3000, 1, "off")
     stim.ready(start + 23000, 1, "on")
     finish(stim, max(end, start + 23000) + 20000)
+    return stim
+
+
+def scenario_admission_full(seed=77, slices=52, stall=20000):
+    stim = Stimulus("admission_full", seed, "Output 1 stalled until its streams hold every "
+                    "slot: its packets are refused at its cap at once, those of the other "
+                    "outputs wait ADMIT for a free slot and leave as fills. ADMIT below 64 "
+                    "is refused.")
+    boundary = 0xA00
+    routes = []
+    for port in range(4):
+        for group in range(4):
+            stream = 4 * port + group
+            routes.append((port, group, stream, 1, 0x4500 + stream))
+        routes.append((port, 4, 16 + port, 0, 0x4510 + port))
+        routes.append((port, 5, 20 + port, 2 + port % 2, 0x4514 + port))
+    start = start_run(stim, routes, boundary, stream_cap=256, output_cap=256, admit=200)
+
+    # ADMIT range, then the bound of the test
+    stim.write(100, REG_ADMIT, 63)
+    stim.read(100, REG_ADMIT)
+    stim.write(100, REG_ADMIT, 64)
+    stim.read(100, REG_ADMIT)
+    stim.write(100, REG_ADMIT, 0x10003F)
+    stim.read(100, REG_ADMIT)
+    stim.write(100, REG_ADMIT, 200)
+    stim.read(100, REG_ADMIT)
+
+    # The first 16 slices fill the window of each of the 16 streams of
+    # output 1, 256 slots, and the later ones meet its cap
+    stim.ready(start - 100, 1, "off")
+    plan = plan_load(stim, start, slices, boundary, groups=6)
+    end = emit(stim, plan, gaps=0)
+    ready = start + stall
+    stim.ready(ready, 1, "on")
+    stim.read(ready - 100, REG_OUTPUT_STALL)
+    finish(stim, max(end, ready) + 20000)
     return stim
 
 
@@ -1364,11 +1421,13 @@ SCENARIOS = {
     "corner_stall": scenario_corner_stall,
     "review_r5_stall": scenario_review_r5_stall,
     "review_r5_stall_gaps": scenario_review_r5_stall_gaps,
+    "corner_stall_reset": scenario_corner_stall_reset,
     "malformed_mix": scenario_malformed_mix,
     "header_faults": scenario_header_faults,
     "throughput": scenario_throughput,
     "flush_meets_arm": scenario_flush_meets_arm,
     "admission": scenario_admission,
+    "admission_full": scenario_admission_full,
     "caps": scenario_caps,
     "output_disable": scenario_output_disable,
     "reset_midtraffic": scenario_reset_midtraffic,
