@@ -544,10 +544,8 @@ are:
 1. The output has spare rate: S (P + 1) < P_s (528 < 864 cycles).
 2. The load without a stall keeps the mean a of the output's streams at or
    below b_c, so that it stays there once the lag has fallen: in
-   review_r5_stall at L = 4 the sum of the 16 values a_k was at most 32
-   before the stall and 39 after the recovery, a mean of 2.44 against
-   b_c = 4.31. The mean lag G - NE of the same load reached 4.44 (sum 71),
-   so the lag itself is not the measure here.
+   review_r5_stall at L = 4 the sum of the 16 values a_k was at most 54
+   before the stall and from t_rec on, a mean of 3.38 against b_c = 4.31.
 3. The stream cap admits the stream's packets from t_2 on:
    a_max + 3 <= STREAM_CAP, where a_max is the largest a_k of one stream
    under the load without a stall (7 in the same run, 10 <= 16) and 3 covers
@@ -555,8 +553,8 @@ are:
 4. The buffer admits the stalled output at its cap beside the others:
    OUTPUT_CAP + O < NUM_SLOTS, where O is the most slots that the packets of
    the other outputs own at one time, from grant to free. Under target 1's
-   load at L = 4, O was at most 96 in review_r5_stall (96 + 96 < 256), about
-   two slots per stream. When it fails, a packet of the stalled output can be
+   load at L = 4, O was at most 102 in review_r5_stall (96 + 102 < 256),
+   about two slots per stream. When it fails, a packet of the stalled output can be
    refused for want of a free slot after t_2, and a packet of another output
    while the stalled output is at its cap.
 5. Every packet arrives before its position is due: its displacement (3
@@ -566,37 +564,24 @@ are:
 6. ADMIT is at least 64 cycles, so that a packet that finds a slot free is
    granted it within its admission bound. The register accepts no less.
 
-At the reset caps every condition holds, so the reset values are kept. A run
-of the review_r5_stall scenario at L = J = 4, T = 100 and the reset caps
-with 6,400 packets per input had its last drop at the stalled output 67,665
-cycles after it was ready (last overrun 59,294 cycles, then 39 packets
-refused a slot between 64,379 and 67,796 cycles at their commits), and no
-drop after it. With ADMIT at its reset value of 1,024 the same run had no
-packet refused a slot after the output was ready, its last drop came 64,843
-cycles after it was ready, and no other output dropped or filled a packet.
+At the reset values every condition holds. ADMIT plays no part in the
+recovery, because condition 4 leaves slots free, so no packet of the load
+waits for one. The stall tests of the verification plan measure the bound
+under target 1's load after a stall of 50,000 cycles. The last drop at the
+stalled output is counted from the cycle it is ready again, and t_rec is
+taken from the measured terms of each run. The results of make test are
+listed below. In each run every input took each of its packets at its
+scheduled time.
 
-The table below lists runs of the review_r5_stall scenario with 6,400
-packets per input, J = L and ADMIT = 64, after a stall of 50,000 cycles
-under target 1's load, which are not part of the test list. The last drop
-at the stalled output is counted from the cycle it was ready again, and the
-bound of each run, taken from its measured terms, was 78,466 cycles. The
-observed outputs of the runs at the reset caps were the same at every L and
-T, as condition 5 says.
-
-=====  ===========  ===================  ============================  ==================
-L      T            STREAM_CAP,          Last drop at the stalled      Other outputs
-                    OUTPUT_CAP, ADMIT    output
-=====  ===========  ===================  ============================  ==================
-4      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
-5      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
-6      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
-8      12, 60, 100  16, 96, 64           67,665 cycles (1,133 drops)   0 drops, 0 fills
-4      100          16, 96, 1,024        64,843 cycles (1,526 drops)   0 drops, 0 fills
-=====  ===========  ===================  ============================  ==================
-
-Under the rule before refused positions, a position refused a slot stayed a
-hole until it expired or F passed it, and at L = 4 and T = 100 the stalled
-output of the same scenario did not recover within 276,000 cycles.
+=====================  ======================  =====================  ======  ================
+Test                   Registers               Last drop (drops       t_rec   Other outputs
+                                               after ready)
+=====================  ======================  =====================  ======  ================
+corner_stall_reset     all at reset            67,110 cycles (1,119)  78,333  0 drops, 0 fills
+corner_stall           ADMIT 64                68,520 cycles (1,152)  78,200  0 drops, 0 fills
+review_r5_stall        ADMIT 64                69,060 cycles (1,149)  78,333  0 drops, 0 fills
+review_r5_stall_gaps   ADMIT 64, input gaps    69,060 cycles (1,149)  78,333  0 drops, 0 fills
+=====================  ======================  =====================  ======  ================
 
 7.5 Fill packets
 ----------------
