@@ -423,6 +423,11 @@ output_disable             tready low in mid-packet, output disabled, its stream
                            commit that retires, packet completes when tready returns
 reset_midtraffic           reset under load, an access on every port in the first cycle after   reset
                            it, a new run
+reset_one_cycle            one-cycle resets sixteen beats into a packet on every input and      reset
+                           while a commit that moves four streams is armed, STATUS and
+                           STATION_SEQ read and a header on every input in the first cycle
+                           after each, then every register, the counters and a shadow
+                           entry, and a new run delivered and counted in full
 pause_resync               pause of all inputs longer than J slices, resync on the fourth       resync
                            consistent header, traffic resumes
 rebase_lower               detach all, flush the waiting streams, re-base to a lower count      R6, R1
@@ -636,6 +641,10 @@ caps                       no-slot drops at a cap
 output_disable             discarded releases, a stuck packet completing after 1,000 cycles,
                            the moving commit retired
 reset_midtraffic           a reset, four unrouted headers in the first cycle after it
+reset_one_cycle            two one-cycle resets, each with a packet open on every input, an
+                           APB transfer and four headers taken in the first cycle after each,
+                           a commit armed at one of them, and four unrouted headers counted
+                           after each
 pause_resync               three sequence errors and a resync
 rebase_lower, review_r6    a completed flush and two re-base commits
 truncated_slot             the truncated packet counted

@@ -16,8 +16,8 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from cpr_model import (COUNTER_NAMES, INFINITY, LOOKUP_MAX, NUM_PORTS,  # noqa: E402
-                       NUM_SLOTS, PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STREAM_CAP,
-                       SIZE_BYTES, WINDOW, Model, Results)
+                       NUM_SLOTS, PRESENT_SLACK, REG_ADMIT, REG_OUTPUT_CAP, REG_STATUS,
+                       REG_STREAM_CAP, SIZE_BYTES, WINDOW, Model, Results)
 from cpr_packet import (StimulusError, parse_log, parse_stimulus, signed32,  # noqa: E402
                         unwrap)
 
@@ -619,6 +619,45 @@ def long_output(model, port, cycles):
     return any(o.port == port and o.last - o.first > cycles for o in model.log.outputs)
 
 
+def one_cycle_resets(model):
+    return [(start, end) for start, end in model.log.resets if end - start == 1]
+
+
+def every_reset(model, condition):
+    resets = one_cycle_resets(model)
+    return len(resets) >= 2 and all(condition(model, start, end) for start, end in resets)
+
+
+def inputs_cut(model, start, end):
+    """Every input had a packet open when the reset began."""
+    return {port for port, header, last, _ in model.log.inputs.values()
+            if last == -1 and header < start} >= set(range(4))
+
+
+def first_cycle_ports(model, start, end):
+    """An APB transfer and a header on every input in the first cycle after."""
+    headers = {port for port, header, _, _ in model.log.inputs.values() if header == end}
+    return headers >= set(range(4)) and any(r.cycle == end for r in model.log.apb)
+
+
+def armed_at_reset(model):
+    """The last STATUS read before some reset saw a commit armed."""
+    for start, _ in one_cycle_resets(model):
+        reads = [r for r in model.log.apb if not r.write and r.address == REG_STATUS
+                 and r.cycle < start]
+        if reads and reads[-1].data & 1:
+            return True
+    return False
+
+
+def unrouted_each_period(model):
+    """Each period after a reset read the four unrouted packets of its first cycle."""
+    periods = range(1, len(model.periods))
+    return len(periods) >= 2 and all(
+        any(p == index and c == 1 and value >= 4 for p, _, c, value, _ in model.counter_reads)
+        for index in periods)
+
+
 COVER = {
     "smoke": [("four packets sent", lambda m: len(m.log.outputs) == 4)],
     "target3": [("three fills and three late packets",
@@ -658,6 +697,13 @@ COVER = {
     "reset_midtraffic": [("a reset in traffic", lambda m: len(m.log.resets) >= 1),
                          ("packets of the first cycle after reset unrouted",
                           lambda m: counter(m, 1) >= 4)],
+    "reset_one_cycle": [("two one-cycle resets with every input in a packet",
+                         lambda m: every_reset(m, inputs_cut)),
+                        ("an APB transfer and four headers in the first cycle after each reset",
+                         lambda m: every_reset(m, first_cycle_ports)),
+                        ("a one-cycle reset while a commit is armed", armed_at_reset),
+                        ("packets of the first cycle after each reset unrouted",
+                         unrouted_each_period)],
     "pause_resync": [("three sequence errors before the resync", lambda m: counter(m, 2) >= 3),
                      ("a resync", lambda m: any(p.fate.get("resync") for p in m.packets))],
     "rebase_lower": [("a completed flush and a re-base", lambda m: flushed_and_rebased(m))],

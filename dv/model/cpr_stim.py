@@ -924,6 +924,72 @@ def scenario_reset_midtraffic(seed=50):
     return stim
 
 
+RESET_READS = (REG_RUN, REG_TICK, REG_LAG, REG_TIMEOUT, REG_JUMP, REG_ADMIT, REG_STREAM_CAP,
+               REG_OUTPUT_CAP, REG_STALL_LIMIT, REG_OUTPUT_EN, REG_BOUNDARY, REG_ARMED_BOUNDARY,
+               REG_IRQ_ENABLE, REG_OUTPUT_STALL)
+
+
+def first_cycle_access(stim, reset_at, cycles, seq):
+    """Reads of STATUS and STATION_SEQ and a packet on each input in the first
+    cycle after a reset, then every register and counter and a table read
+    that waits for the clear. The first read has its setup phase in the last
+    reset cycle."""
+    first = reset_at + cycles
+    stim.read(first - 1, REG_STATUS)
+    stim.read(first, REG_STATION_SEQ)
+    stim.read(first, REG_STATUS)
+    for address in RESET_READS:
+        stim.read(first, address)
+    stim.counters(first)
+    stim.read(first, REG_SHADOW + 4 * table_index(1, 0))
+    for port in range(4):
+        stim.packet(first, port, port, 0, seq)
+        stim.ready(first, port, "on")
+    return first
+
+
+def scenario_reset_one_cycle(seed=76):
+    stim = Stimulus("reset_one_cycle", seed, "One-cycle resets in mid-traffic and while a "
+                    "commit is armed, an access on every port in the first cycle after each, "
+                    "then a new run.")
+    routes = load_routes()
+
+    # Run 1: reset in mid-traffic
+    boundary = 0x1000
+    start = start_run(stim, routes, boundary, lag=8, jump=8)
+    plan = plan_load(stim, start, 30, boundary)
+    # Sixteen beats into the packets that start last before cycle start + 12000
+    reset_at = int(max(p.time for p in plan if p.time < start + 12000)) + 16
+    emit(stim, [p for p in plan if p.time < reset_at])
+    stim.add(reset_at, "reset 1")
+    first = first_cycle_access(stim, reset_at, 1, 0x77)
+
+    # Run 2: a commit moves four streams, reset while it is armed
+    boundary = 0x2000
+    restart = start_run(stim, routes, boundary, time=first + 10, lag=8, jump=8)
+    stim.counters(restart - 60)
+    plan = plan_load(stim, restart, 24, boundary)
+    moved = [(port, 0, port * 16, (port + 2) % 4, 0x5000 + port) for port in range(4)]
+    commit_at = restart + 8 * 864
+    for source, group, stream, port, dest in moved:
+        stim.write(commit_at, REG_SHADOW + 4 * table_index(source, group),
+                   entry_word(stream, port, dest))
+    stim.commit(commit_at, boundary + 14)
+    reset_at = commit_at + 400
+    stim.read(reset_at - 20, REG_STATUS)
+    emit(stim, [p for p in plan if p.time < reset_at])
+    stim.add(reset_at, "reset 1")
+    first = first_cycle_access(stim, reset_at, 1, 0x78)
+
+    # Run 3: delivered and counted in full
+    boundary = 0x3000
+    restart = start_run(stim, routes, boundary, time=first + 10, lag=8, jump=8)
+    plan = plan_load(stim, restart, 20, boundary)
+    end = emit(stim, plan)
+    finish(stim, end + 3000, (REG_STATION_SEQ,))
+    return stim
+
+
 def scenario_pause_resync(seed=51):
     stim = Stimulus("pause_resync", seed, "All inputs pause for more than J slices; the "
                     "first three consistent headers are sequence errors, the fourth moves G.")
@@ -1372,6 +1438,7 @@ SCENARIOS = {
     "caps": scenario_caps,
     "output_disable": scenario_output_disable,
     "reset_midtraffic": scenario_reset_midtraffic,
+    "reset_one_cycle": scenario_reset_one_cycle,
     "pause_resync": scenario_pause_resync,
     "rebase_lower": scenario_rebase_lower,
     "truncated_slot": scenario_truncated_slot,
