@@ -121,6 +121,15 @@ the last retired commit that is looked up while the re-base is armed is
 accepted, and it takes the active copy when it also lies before N (section
 7.3).
 
+A reset ends at the first edge with rst_n high. A read that completes at
+that edge or later sees every register, STATUS field, counter and cause at
+its reset value, after a reset of one cycle as after a longer one. The
+table clear ends at the 1,024th edge after the last edge with rst_n low, so
+a STATUS read completing at that edge sees cleared low and one completing at
+the next edge sees it set, and a COMMAND or table operation that completes
+at or before that edge is a failure (section 9.4). A reset that begins
+before the clear ends starts it again.
+
 2.4 Windows and open entries
 ----------------------------
 
@@ -132,8 +141,6 @@ are listed below.
 ==================================  ============================================================
 Time                                Window
 ==================================  ============================================================
-end of the table clear              1,024 to 1,040 cycles after reset, closed by the first
-                                    COMMAND or table operation that completes
 idle retirement                     only while d(B, H) <= 1, from the last lookup that was
                                     not a sequence error plus IDLE (not before the arm or the
                                     IDLE write) to the drain bound of the last packet of epoch
@@ -148,7 +155,9 @@ drain bound of a packet             see below
 counter and cause events            their cycle plus 6 (registered updates; the specification
                                     gives no bound, and fdw_clear_race saw a sequence error
                                     counted 4 edges after its lookup)
-register reads                      a change is surely visible two cycles after its edge
+register reads                      a change is surely visible two cycles after its edge,
+                                    except a reset and the end of the table clear, which are
+                                    exact
 ==================================  ============================================================
 
 The drain bound of a packet is the cycle by which its last beat has surely

@@ -26,7 +26,6 @@ EPOCH_MASK = 0xFFFF
 # Slack of the timing windows, in cycles
 READ_SLACK = 2          # a change at edge x is surely seen by a read at x + 2
 EVENT_SLACK = 6         # counters and causes may register a few edges late
-CLEAR_SLACK = 16        # end of the table clear past 1,024 cycles
 DRAIN_LATENCY = 36      # header in to header out at an idle output, with margin
 IDLE_SLACK = 4
 
@@ -87,18 +86,19 @@ def strobe_mask(strobe):
 # Timelines
 # -----------------------------------------------------------------------------
 class Signal:
-    """A value that changes at edges known within a window [lo, hi]."""
+    """A value that changes at edges known within a window [lo, hi]. A read
+    completing at sure or later sees it, hi + READ_SLACK unless given."""
 
     def __init__(self, value):
-        self.changes = [(-INF, -INF, value)]
+        self.changes = [(-INF, -INF, -INF, value)]
 
-    def set(self, lo, hi, value):
-        self.changes.append((lo, hi, value))
+    def set(self, lo, hi, value, sure=None):
+        self.changes.append((lo, hi, hi + READ_SLACK if sure is None else sure, value))
 
     def allowed(self, cycle):
-        base, maybe = self.changes[0][2], set()
-        for lo, hi, value in self.changes[1:]:
-            if hi <= cycle - READ_SLACK:
+        base, maybe = self.changes[0][3], set()
+        for lo, hi, sure, value in self.changes[1:]:
+            if sure <= cycle:
                 base, maybe = value, set()
             elif lo <= cycle - 1:
                 maybe.add(value)
@@ -310,16 +310,20 @@ class Engine:
     # -------------------------------------------------------------------------
     # Reset
     # -------------------------------------------------------------------------
-    def signal(self, name, lo, hi, value):
+    def signal(self, name, lo, hi, value, sure=None):
         if name not in self.signals:
             self.signals[name] = Signal(value)
-        self.signals[name].set(lo, hi, value)
+        self.signals[name].set(lo, hi, value, sure)
 
     def reset_state(self, cycle, initial=False, start=None):
+        """cycle is the first edge with rst_n high and start the first with
+        it low. Reads from cycle on see the reset values, and the clear ends
+        at edge cycle + 1,023."""
         self.registers = dict(RESET_VALUES)
         self.staging = {tuple([0] * 6)}
         self.causes_clear = cycle
-        self.clear_done = (cycle + CLEAR_CYCLES, cycle + CLEAR_CYCLES + CLEAR_SLACK)
+        clear_end = cycle - 1 + CLEAR_CYCLES
+        self.clear_done = (clear_end, clear_end + 1)
         self.highest = None
         self.retired = None
         self.forgotten = None
@@ -340,16 +344,17 @@ class Engine:
         self.inflight = {}       # latest drain bound of the accepted packets of an epoch
         self.reset_cycle = cycle
         lo = hi = start if start is not None else cycle
+        sure = cycle
         if initial:
-            lo = hi = -INF
+            lo = hi = sure = -INF
         for name, value in self.registers.items():
-            self.signal(name, lo, hi, value)
+            self.signal(name, lo, hi, value, sure)
         for name in ("busy", "armed", "h_valid", "cleared", "refused", "late", "epoch",
                      "HIGHEST", "BOUNDARY"):
-            self.signal(name, lo, hi, 0)
-        self.signal("cleared", *self.clear_done, 1)
+            self.signal(name, lo, hi, 0, sure)
+        self.signal("cleared", clear_end, clear_end, 1, clear_end + 1)
         for counter in self.counters + self.causes:
-            counter.clear(cycle)
+            counter.clear(lo)
 
     # -------------------------------------------------------------------------
     # Drain bound
@@ -438,12 +443,17 @@ class Engine:
         commit = self.commit
         lo, hi = commit.done
         commit.done = (lo, hi + cycles)
-        moved = (self.signals["busy"].changes, self.causes[CAUSE_DONE].events)
+        busy = self.signals["busy"].changes
+        events = self.causes[CAUSE_DONE].events
         for position, (entries, entry) in enumerate(commit.marks):
-            if any(entries is other for other in moved):
+            if entries is busy:
+                replacement = (entry[0], entry[1] + cycles, entry[2] + cycles, entry[3])
+            elif entries is events:
                 replacement = (entry[0], entry[1] + cycles, entry[2])
-                entries[entries.index(entry)] = replacement
-                commit.marks[position] = (entries, replacement)
+            else:
+                continue
+            entries[entries.index(entry)] = replacement
+            commit.marks[position] = (entries, replacement)
 
     def close_commit(self, cycle):
         """A request was accepted, so the commit is done before this edge."""
@@ -728,10 +738,6 @@ class Engine:
     def apb_write(self, expect, cycle, name, data, strobe):
         expect.errors = {0}
         full = strobe == 0xF
-        if name in ("COMMAND", "TABLE_OP") and full and self.clear_done[0] <= cycle < self.clear_done[1]:
-            # Both wait for the clear, so the clear is over when one completes
-            self.clear_done = (self.clear_done[0], cycle)
-            self.signal("cleared", cycle, cycle, 1)
         if name is None:
             expect.note = "unlisted address, write ignored (section 9.4)"
             return
@@ -741,9 +747,9 @@ class Engine:
         if name == "COMMAND":
             if not full:
                 self.refuse(expect, "COMMAND without all strobes (section 9.4)")
-            elif cycle < self.clear_done[0]:
+            elif cycle <= self.clear_done[0]:
                 self.problems.append(f"{record_text(expect.record)}: COMMAND completed before "
-                                     "the table clear could finish (section 9.4)")
+                                     "the table clear finished (section 9.4)")
             elif data & 1:
                 self.command(expect, cycle, data)
             else:
@@ -753,9 +759,9 @@ class Engine:
             if not full:
                 self.refuse(expect, "TABLE_OP without all strobes (section 9.4)")
             else:
-                if cycle < self.clear_done[0]:
+                if cycle <= self.clear_done[0]:
                     self.problems.append(f"{record_text(expect.record)}: table operation "
-                                         "completed before the table clear could finish "
+                                         "completed before the table clear finished "
                                          "(section 9.4)")
                 self.table_op(expect, cycle, data & 3)
             return
