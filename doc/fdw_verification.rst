@@ -363,6 +363,12 @@ fdw_reset_traffic     reset with packets in the engine and an output packet cut,
                       packets unmapped during and after the clear, (D15) a second reset with
                       irq high, both streams busy at full pace and APB accesses issued while
                       rst_n is low
+fdw_reset_one_cycle   six one-cycle resets after a commit retired by a packet at LAG, 2, 40 and
+                      115 cycles after the last beat of that packet at the output, with its
+                      commit done, and the same offsets after its last beat at the input. In
+                      the first cycle after each, a STATUS read (its setup phase in the reset
+                      cycle or in that cycle) and a header, then every register with a reset
+                      value and the ten counters, and a new commit with traffic
 fdw_apb_rules         every pslverr rule of sections 9.4 and 7.5, strobes, range checks of RUN
                       and LAYOUT, read-only registers, locks by a commit and by a held packet,
                       W1C with partial strobes, counter clear, active reads of a 40-entry
@@ -600,6 +606,20 @@ header before a boundary forgotten by a re-base        fdw_rebase_forget
 The points of the first table other than the commit offsets are reached by
 construction of the stimulus. The compare log gives the count of each packet
 fate, but the compare does not check that those points were reached.
+
+The compare of fdw_reset_one_cycle times each one-cycle reset from the last
+beat of the packet whose lookup retired the commit before it, and fails
+unless the offsets and reads below are all reached.
+
+=====================================================  ===================
+Cover point                                            Test
+=====================================================  ===================
+reset 2, 40 and 115 cycles after the last output       fdw_reset_one_cycle
+beat, the commit done
+reset 2, 40 and 115 cycles after the last input beat   fdw_reset_one_cycle
+STATUS read completing at the first or second edge     fdw_reset_one_cycle
+after every one-cycle reset
+=====================================================  ===================
 
 7 Limits
 ========

@@ -512,6 +512,52 @@ def target_clear_race(engine, matched, results):
                       "(section 7.5)")
 
 
+def retiring_packet(engine, start):
+    """The commit retired by a lookup last before a reset at start, and the
+    packet whose lookup retired it."""
+    commits = [c for c in engine.commit_log
+               if c.retire is not None and c.retire[0] == c.retire[1] and c.retire[1] < start]
+    if not commits:
+        return None, None
+    commit = max(commits, key=lambda c: c.retire[1])
+    packet = next((e for e in engine.expected if e.header_cycle + 2 == commit.retire[0]), None)
+    return commit, packet
+
+
+def target_reset_one_cycle(engine, matched, results, wanted=(2, 40, 115)):
+    """Each one-cycle reset is timed from the last beat of the packet that
+    retired the commit before it, at the input or at the output, and is
+    followed by a STATUS read in the first cycle after it."""
+    log = engine.log
+    resets = [(start, end) for start, end in log.resets if end - start == 1]
+    after_input, after_output = set(), set()
+    for start, end in resets:
+        commit, packet = retiring_packet(engine, start)
+        reads = [r for r in log.apb if not r.write and r.address & 0xFFC == 0x028
+                 and end <= r.cycle <= end + 1]
+        results.check(bool(reads), f"reset at {start}: no STATUS read completes at {end} or "
+                      f"{end + 1}", "reset access")
+        if commit is None or packet is None or commit.retire[1] <= commit.arm:
+            results.fail(f"reset at {start}: no commit retired by a packet before it",
+                         "reset offsets")
+            continue
+        done = commit.done is not None and commit.done[1] < start
+        record = matched.get(id(packet))
+        offset_in = start - packet.last_cycle
+        text = f"reset at {start}: {offset_in} after the last input beat"
+        after_input.add(offset_in)
+        if record is not None and not record.cut and record.last < start:
+            text += f", {start - record.last} after the last output beat"
+            if done:
+                after_output.add(start - record.last)
+        results.figure(text + (", commit done" if done else ", commit retired, copy-back open"))
+    for offset in wanted:
+        results.check(offset in after_input, f"reset offsets: no one-cycle reset {offset} "
+                      "cycles after the last input beat of a retiring packet")
+        results.check(offset in after_output, f"reset offsets: no one-cycle reset {offset} "
+                      "cycles after the last output beat of a retiring packet, its commit done")
+
+
 # Points the stimulus of a test must reach, as the model saw them
 COVER = {
     "fdw_rebase_forget": ["header before a boundary forgotten by a re-base"],
@@ -559,6 +605,7 @@ TARGETS = {
     "fdw_commits_short": [lambda e, m, r: target_commits(e, m, r, COMMITS_SHORT)],
     "fdw_commit_offsets": [cover_commit_offsets],
     "fdw_clear_race": [target_clear_race],
+    "fdw_reset_one_cycle": [target_reset_one_cycle],
 }
 
 

@@ -985,6 +985,79 @@ def test_reset_traffic(stim):
     stim.final_reads(reset_at + 1300)
 
 
+RESET_READS = (RUN, LAYOUT, SHIFT, CHANNEL_STEP, LAG, JUMP, IDLE, COMMIT_SEQ, HIGHEST,
+               BOUNDARY, INPUT_STOP, IRQ_STATUS, IRQ_ENABLE, TABLE_INDEX, ID)
+
+
+def reset_setup(stim, after, seq, sources=((0, 0),)):
+    """Tables and a commit at seq after the reset that ended at after, with
+    the idle rule off so that only a packet retires the commit. Returns the
+    cycle by which the commit is armed."""
+    rng = stim.rng
+    configure(stim, run=0x0100, layout=0, step=rng.randrange(-(1 << 24), 1 << 24), lag=2,
+              idle=0, time=after + 40)
+    maps = {map_index(*source): (1, k, random_frequency(rng)) for k, source in enumerate(sources)}
+    models = {k: random_model(rng, seq, 1 << 8) for k in range(len(sources))}
+    program(stim, maps, models)
+    stim.commit(seq, max(stim.apb_time, after + CLEAR_END))
+    return stim.apb_time + 100
+
+
+def reset_access(stim, reset_at, cycles, seq, setup_in_reset=True):
+    """A STATUS read in the first cycle after the reset, with its setup phase
+    in the last reset cycle or in that first cycle, a packet in that cycle,
+    then every register with a reset value."""
+    after = reset_at + cycles
+    stim.reset(reset_at, cycles)
+    setup = after - 1 if setup_in_reset else after
+    stim.add(setup, f"apb_read 0x{STATUS:03x}")
+    stim.apb_time = setup + 2
+    stim.in_time = after
+    stim.packet(after, 0, 0, seq)
+    for address in RESET_READS:
+        stim.read(address)
+    for counter in range(10):
+        stim.read(COUNTER + 4 * counter)
+    stim.read(STATUS)
+    return after
+
+
+def test_reset_one_cycle(stim):
+    seq = 0x3000
+    after = 0
+    stim.pace(0, "full")
+    rounds = [(held, offset) for held in (True, False) for offset in (2, 40, 115)]
+    for number, (held, offset) in enumerate(rounds):
+        time = reset_setup(stim, after, seq)
+        stim.read(STATUS, time - 20)
+
+        # Two packets weighted by the shadow, then the one that retires the commit
+        stim.packet(time, 0, 0, seq, amp=12)
+        stim.packet(time + 40, 0, 0, seq + 1, amp=12)
+        if held:
+            # The retiring packet waits at the output until tready rises, so
+            # that its last beat leaves at a known cycle
+            stim.ready(time + 150, "off")
+            stim.packet(time + 160, 0, 0, seq + 2, amp=12)
+            stim.read(STATUS, time + 300)
+            stim.ready(time + 400, "on")
+            last_beat = time + 400 + BEATS[0]
+        else:
+            last_beat = stim.packet(time + 80, 0, 0, seq + 2, amp=12) + BEATS[0]
+        place = "output" if held else "input"
+        stim.comment(f"one-cycle reset {offset} cycles after the last {place} beat of the "
+                     "retiring packet")
+        after = reset_access(stim, last_beat + offset, 1, seq + 0x40, number % 2 == 0)
+        seq += 0x100
+
+    # Traffic again after the last reset
+    time = reset_setup(stim, after, seq)
+    stim.pace(time, "rate:10")
+    for k in range(24):
+        stim.packet(time, 0, 0, seq + k, amp=12)
+    stim.final_reads(time + 24 * 40 + 600)
+
+
 def test_apb_rules(stim):
     rng = stim.rng
     stim.read(STATUS, 0)
@@ -1567,6 +1640,7 @@ TESTS = {
     "fdw_clear_race": (test_clear_race, 129),
     "fdw_count_limit": (test_count_limit, 130),
     "fdw_rebase_forget": (test_rebase_forget, 131),
+    "fdw_reset_one_cycle": (test_reset_one_cycle, 132),
     "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
     "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }
