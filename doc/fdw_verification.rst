@@ -369,6 +369,11 @@ fdw_reset_one_cycle   six one-cycle resets after a commit retired by a packet at
                       the first cycle after each, a STATUS read (its setup phase in the reset
                       cycle or in that cycle) and a header, then every register with a reset
                       value and the ten counters, and a new commit with traffic
+fdw_reset_clear       ten pairs of two-cycle resets after a clear that completed, the second 1 to
+                      10 edges before the clear started by the first ends, STATUS read in the
+                      first cycles after the second and every other cycle across the end of its
+                      clear (on alternate edges from pair to pair), both copies of an entry
+                      written before the pair read back empty, then a commit with traffic
 fdw_apb_rules         every pslverr rule of sections 9.4 and 7.5, strobes, range checks of RUN
                       and LAYOUT, read-only registers, locks by a commit and by a held packet,
                       W1C with partial strobes, counter clear, active reads of a 40-entry
@@ -548,6 +553,10 @@ fdw_commits_short    as fdw_commits                                100 commits, 
                                                                                                2,751 exact, 101 stale
 fdw_commit_offsets   command edge minus lookup edge of the         every offset -4 to +4       -7 to +9, twice each
                      boundary header                               seen
+fdw_reset_clear      edges of the STATUS reads that see cleared    low up to the 1,024th edge  as the target in all ten
+                     low and set after a reset pair, counted       after the last edge with    pairs, read at the
+                     from the last edge with rst_n low             rst_n low, set from the     1,024th edge in five and
+                                                                   next (section 7.1)          at the 1,025th in five
 ===================  ============================================  ==========================  ==========================
 
 A burst is the set of packets queued at one stimulus time with ``pace

@@ -23,6 +23,7 @@ LOAD_GBPS = 10.0
 LATENCY_CYCLES = 32
 COMMITS = 1000
 SHOWN = 20
+INF_CYCLE = 1 << 62
 
 
 class Results:
@@ -558,6 +559,52 @@ def target_reset_one_cycle(engine, matched, results, wanted=(2, 40, 115)):
                       "cycles after the last output beat of a retiring packet, its commit done")
 
 
+def target_reset_clear(engine, matched, results, offsets=range(1, 11)):
+    """Pairs of two-cycle resets, the second beginning 1 to 10 edges before
+    the clear started by the first ends, after a clear that completed. The
+    clear ends at the 1,024th edge after the last edge with rst_n low
+    (section 7.1), so reads of STATUS after the pair see cleared clear up to
+    that edge and set from the edge after it."""
+    log = engine.log
+    resets = sorted(log.resets)
+    status = [r for r in log.apb if not r.write and not r.error and r.address & 0xFFC == 0x028]
+    covered = set()
+    last_clear, first_set = set(), set()
+    for previous, (start, end) in zip(resets, resets[1:]):
+        clear_end = previous[1] - 1 + 1024
+        offset = clear_end - start
+        if offset not in offsets or end - start != 2 or previous[1] - previous[0] != 2:
+            continue
+        before = [r for r in status if r.cycle < previous[0]]
+        results.check(bool(before) and before[-1].data >> 3 & 1,
+                      f"reset pair at {previous[0]} and {start}: no clear seen complete before "
+                      "the first", "reset clear")
+        following = [r for r in resets if r[0] > start]
+        limit = following[0][0] if following else INF_CYCLE
+        reads = [r for r in status if end <= r.cycle < limit]
+        edge = end - 1 + 1024
+        wrong = [r for r in reads if (r.data >> 3 & 1) != (r.cycle > edge)]
+        results.check(not wrong, lambda: f"reset pair at {previous[0]} and {start}: cleared "
+                      f"expected to rise at edge {edge}, read " + ", ".join(
+                          f"{r.data >> 3 & 1} at {r.cycle}" for r in wrong[:4]), "reset clear")
+        cycles = {r.cycle for r in reads}
+        if edge in cycles:
+            last_clear.add(offset)
+        if edge + 1 in cycles:
+            first_set.add(offset)
+        if cycles & {edge - 1, edge} and cycles & {edge + 1, edge + 2}:
+            covered.add(offset)
+    results.figure("reset clear: second reset edges before the first clear ends "
+                   + " ".join(str(k) for k in sorted(covered)) + "; STATUS read at the edge "
+                   f"the clear ends after {len(last_clear)} pairs, at the edge after it after "
+                   f"{len(first_set)}")
+    for offset in offsets:
+        results.check(offset in covered, f"reset clear: no reset pair {offset} edges before the "
+                      "clear ends with STATUS read on both sides of the new clear end")
+    results.check(last_clear and first_set, "reset clear: STATUS never read at the edge the "
+                  "clear ends and at the edge after it")
+
+
 # Points the stimulus of a test must reach, as the model saw them
 COVER = {
     "fdw_rebase_forget": ["header before a boundary forgotten by a re-base"],
@@ -606,6 +653,7 @@ TARGETS = {
     "fdw_commit_offsets": [cover_commit_offsets],
     "fdw_clear_race": [target_clear_race],
     "fdw_reset_one_cycle": [target_reset_one_cycle],
+    "fdw_reset_clear": [target_reset_clear],
 }
 
 

@@ -40,6 +40,7 @@ MODEL_TABLE = 1 << 16
 # Cycles per APB access in the plan, and per table operation
 ACCESS = 3
 TABLE_OP_CYCLES = 24
+CLEAR_CYCLES = 1024
 CLEAR_END = 1100
 # Copy-back and drain margins of the commit plan
 DONE_MARGIN = 400
@@ -1058,6 +1059,51 @@ def test_reset_one_cycle(stim):
     stim.final_reads(time + 24 * 40 + 600)
 
 
+def poll_status(stim, first, count):
+    """STATUS reads back to back, the first completing at edge first."""
+    for k in range(count):
+        stim.add(first - 1 + 2 * k, f"apb_read 0x{STATUS:03x}")
+    stim.apb_time = first + 2 * count
+
+
+def test_reset_clear(stim):
+    rng = stim.rng
+    index = map_index(5, 9)
+    # The initial clear ends at edge 1,023
+    clear_end = CLEAR_CYCLES - 1
+    poll_status(stim, clear_end - 3, 4)
+    for offset in (1, 2, 3, 4, 5, 6, 7, 8, 9, 10):
+        # An entry for the clear to remove, then a reset of two cycles
+        stim.write_map(index, 1, rng.randrange(256), random_frequency(rng), stim.apb_time + 20)
+        stim.read(STATUS)
+        first_reset = stim.apb_time + 20
+        stim.reset(first_reset, 2)
+        clear_end = first_reset + 1 + CLEAR_CYCLES
+        stim.read(STATUS, first_reset + 2)
+
+        # The second reset begins offset edges before that clear ends
+        second_reset = clear_end - offset
+        stim.comment(f"second reset {offset} edges before the clear of the first ends")
+        stim.reset(second_reset, 2)
+        poll_status(stim, second_reset + 2, 8)
+        clear_end = second_reset + 1 + CLEAR_CYCLES
+        poll_status(stim, clear_end - 4 + offset % 2, 5)
+
+        # Both copies read back empty over staging words that are not
+        for active in (False, True):
+            stim.write(TABLE_DATA, rng.getrandbits(32))
+            stim.write(TABLE_DATA + 4, rng.getrandbits(32) | 1 << 31)
+            stim.read_entry(index, active=active)
+
+    # Traffic again after the last clear
+    seq = 0x9000
+    time = reset_setup(stim, 0, seq, sources=((5, 9),))
+    stim.pace(time, "rate:10")
+    for k in range(16):
+        stim.packet(time, 5, 9, seq + k, amp=12)
+    stim.final_reads(time + 16 * 40 + 600)
+
+
 def test_apb_rules(stim):
     rng = stim.rng
     stim.read(STATUS, 0)
@@ -1641,6 +1687,7 @@ TESTS = {
     "fdw_count_limit": (test_count_limit, 130),
     "fdw_rebase_forget": (test_rebase_forget, 131),
     "fdw_reset_one_cycle": (test_reset_one_cycle, 132),
+    "fdw_reset_clear": (test_reset_clear, 133),
     "fdw_load_short": (lambda stim: test_load(stim, count=LOAD_SHORT_PACKETS), 122),
     "fdw_commits_short": (lambda stim: test_commits(stim, commits=COMMITS_SHORT), 123),
 }
