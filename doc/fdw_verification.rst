@@ -647,6 +647,9 @@ The following is not checked:
   fdw_clear_race. The model allows either value when the event window meets
   the write. fdw_clear_race finds the edge from the two sweeps and assumes
   that the count and the cause of one event change on the same edge.
+- The irq level in the cycle before a reset and at the first two edges
+  after it. The compare checks only that irq is low from the first edge of
+  the reset to its end.
 - Counter saturation from a count that real events built up. fdw_count_limit
   starts each counter from a deposited value.
 - The copy-back bound while a header-only packet is accepted, which the
