@@ -121,6 +121,15 @@ the last retired commit that is looked up while the re-base is armed is
 accepted, and it takes the active copy when it also lies before N (section
 7.3).
 
+A reset ends at the first edge with rst_n high. A read that completes at
+that edge or later sees every register, STATUS field, counter and cause at
+its reset value, after a reset of one cycle as after a longer one. The
+table clear ends at the 1,024th edge after the last edge with rst_n low, so
+a STATUS read completing at that edge sees cleared low and one completing at
+the next edge sees it set, and a COMMAND or table operation that completes
+at or before that edge is a failure (section 9.4). A reset that begins
+before the clear ends starts it again.
+
 2.4 Windows and open entries
 ----------------------------
 
@@ -132,8 +141,6 @@ are listed below.
 ==================================  ============================================================
 Time                                Window
 ==================================  ============================================================
-end of the table clear              1,024 to 1,040 cycles after reset, closed by the first
-                                    COMMAND or table operation that completes
 idle retirement                     only while d(B, H) <= 1, from the last lookup that was
                                     not a sequence error plus IDLE (not before the arm or the
                                     IDLE write) to the drain bound of the last packet of epoch
@@ -148,7 +155,9 @@ drain bound of a packet             see below
 counter and cause events            their cycle plus 6 (registered updates; the specification
                                     gives no bound, and fdw_clear_race saw a sequence error
                                     counted 4 edges after its lookup)
-register reads                      a change is surely visible two cycles after its edge
+register reads                      a change is surely visible two cycles after its edge,
+                                    except a reset and the end of the table clear, which are
+                                    exact
 ==================================  ============================================================
 
 The drain bound of a packet is the cycle by which its last beat has surely
@@ -354,6 +363,17 @@ fdw_reset_traffic     reset with packets in the engine and an output packet cut,
                       packets unmapped during and after the clear, (D15) a second reset with
                       irq high, both streams busy at full pace and APB accesses issued while
                       rst_n is low
+fdw_reset_one_cycle   six one-cycle resets after a commit retired by a packet at LAG, 2, 40 and
+                      115 cycles after the last beat of that packet at the output, with its
+                      commit done, and the same offsets after its last beat at the input. In
+                      the first cycle after each, a STATUS read (its setup phase in the reset
+                      cycle or in that cycle) and a header, then every register with a reset
+                      value and the ten counters, and a new commit with traffic
+fdw_reset_clear       ten pairs of two-cycle resets after a clear that completed, the second 1 to
+                      10 edges before the clear started by the first ends, STATUS read in the
+                      first cycles after the second and every other cycle across the end of its
+                      clear (on alternate edges from pair to pair), both copies of an entry
+                      written before the pair read back empty, then a commit with traffic
 fdw_apb_rules         every pslverr rule of sections 9.4 and 7.5, strobes, range checks of RUN
                       and LAYOUT, read-only registers, locks by a commit and by a held packet,
                       W1C with partial strobes, counter clear, active reads of a 40-entry
@@ -533,6 +553,10 @@ fdw_commits_short    as fdw_commits                                100 commits, 
                                                                                                2,751 exact, 101 stale
 fdw_commit_offsets   command edge minus lookup edge of the         every offset -4 to +4       -7 to +9, twice each
                      boundary header                               seen
+fdw_reset_clear      edges of the STATUS reads that see cleared    low up to the 1,024th edge  as the target in all ten
+                     low and set after a reset pair, counted       after the last edge with    pairs, read at the
+                     from the last edge with rst_n low             rst_n low, set from the     1,024th edge in five and
+                                                                   next (section 7.1)          at the 1,025th in five
 ===================  ============================================  ==========================  ==========================
 
 A burst is the set of packets queued at one stimulus time with ``pace
@@ -592,6 +616,20 @@ The points of the first table other than the commit offsets are reached by
 construction of the stimulus. The compare log gives the count of each packet
 fate, but the compare does not check that those points were reached.
 
+The compare of fdw_reset_one_cycle times each one-cycle reset from the last
+beat of the packet whose lookup retired the commit before it, and fails
+unless the offsets and reads below are all reached.
+
+=====================================================  ===================
+Cover point                                            Test
+=====================================================  ===================
+reset 2, 40 and 115 cycles after the last output       fdw_reset_one_cycle
+beat, the commit done
+reset 2, 40 and 115 cycles after the last input beat   fdw_reset_one_cycle
+STATUS read completing at the first or second edge     fdw_reset_one_cycle
+after every one-cycle reset
+=====================================================  ===================
+
 7 Limits
 ========
 
@@ -609,6 +647,9 @@ The following is not checked:
   fdw_clear_race. The model allows either value when the event window meets
   the write. fdw_clear_race finds the edge from the two sweeps and assumes
   that the count and the cause of one event change on the same edge.
+- The irq level in the cycle before a reset and at the first two edges
+  after it. The compare checks only that irq is low from the first edge of
+  the reset to its end.
 - Counter saturation from a count that real events built up. fdw_count_limit
   starts each counter from a deposited value.
 - The copy-back bound while a header-only packet is accepted, which the
