@@ -436,18 +436,21 @@ from the synthesized netlist (make pnr). The settings shared with the
 engine are kept in syn/config.mk, which the router's own settings in
 syn/cpr_top_config.mk include. The constraints are in syn/cpr_layout.sdc,
 the rows and blockages around the macros in syn/cpr_tapcell.tcl and the
-supply grid in syn/cpr_pdn.tcl. The slew and capacitance repairs keep a 20% margin, and
-they are repeated on the final global routes (syn/cpr_route_repair.tcl),
-because nets rerouted around the congested macro channels after the first
-repair ended up over their limits.
+supply grid in syn/cpr_pdn.tcl. The slew and capacitance repairs keep a 20%
+margin, and they are repeated on the final global routes
+(syn/cpr_route_repair.tcl), because nets rerouted around the congested
+macro channels after the first repair can end up over their limits. In the
+layout of the committed netlist the final global routes have no slew or
+capacitance violation, so the repeat finds nothing to repair.
 
 13.1 Floorplan
 --------------
 
 The die is 4,740 um square, and the core lies 20 um inside it to leave room
 for the supply ring. The macro placer of the flow places the 36 SRAM macros
-with a halo of 40 um, and a pin edge may face the next macro across a
-channel of about 42 um. Cells are spread to a placement density of 0.60.
+with a halo of 40 um. In the layout of the committed netlist the narrowest
+channel in front of a pin edge is about 63 um wide. Cells are spread to a
+placement density of 0.60.
 
 Rows are cut 5 um around each macro, so that the channels hold rows next to
 the pins. Each halo is covered by a soft placement blockage, which keeps
@@ -463,15 +466,15 @@ after global placement and moved by detailed placement to the nearest row
 repairs keep them, and the wire behind each buffer is repaired like any
 other net.
 
-A few write-data nets of a buffer bank run from multiplexers far from their
-SRAM through a congested channel, and no resizing of the driver keeps the
+A write-data net of a buffer bank can run from multiplexers far from its
+SRAM through a congested channel, where no resizing of the driver keeps the
 slew at the macro pin within the macro's limit of 0.595 ns at the slow corner.
 After the repeated repair on the final global routes, every SRAM input whose
 estimated slew still exceeds 80% of that limit therefore gets one
 sg13g2_buf_4 at its pin, which detailed placement moves to the nearest row
 (syn/cpr_top_route_repair.tcl). The margin covers detailed routes, which come
-out slower than the estimate. The layout of the committed netlist buffers
-three such inputs, all in bank 2.
+out slower than the estimate. In the layout of the committed netlist no SRAM
+input is over that margin, so no such buffer is inserted.
 
 13.2 Supply grid
 ----------------
