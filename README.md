@@ -74,7 +74,10 @@ blocks' tables are.
   sequence boundary under traffic, with per-stream attach, detach and move.
 - Flush of one stream while the others run.
 - 256 one-KiB slots striped over eight single-port banks, with a rotating
-  port-to-bank schedule, per-stream and per-output caps and an admission bound.
+  port-to-bank schedule and per-stream and per-output caps. A packet whose
+  stream or output is at its cap is refused a slot at once, and only a packet
+  that finds the buffer full waits, within an admission bound, so a stalled
+  output never holds the inputs.
 - Output disable and stall detection, twelve saturating counters and one level
   interrupt.
 - Clock gates on every register enable of eight or more bits, so wide data
@@ -251,19 +254,19 @@ committed design. Targets are the customer's figures.
 | Target 2, latency | 32 cycles or fewer, last input beat to first output beat | 24 cycles worst case at 256, 512 and 1,024 bytes | `make test` (target2_256, target2_512, target2_1024) |
 | Target 3, fill | decision no earlier than T and within 128 cycles after it | at T = 1, 100 and 1,000 us, no fill before T, arrivals before T held and after T + 128 cycles late; first fill beat at an idle output 33 to 97 cycles after T | `make test` (target3) |
 | Target 4, commits | 1,000 random commits and 200 flushes under target 1 load, nothing misrouted, duplicated or unaccounted | 1,001 commits armed (117 late, 55 refused), 200 flushes, 0 misrouted, duplicated or unaccounted; longest commit 7,984 cycles at the 1,000-cycle polling resolution; 5,309 commits per simulated second (target4); 61 commits of the same scenario against its predicted list in make ci, 0 misrouted, duplicated or unaccounted (target4_short) | `make release` (target4), `make test` (target4_short) |
-| Stalled output | one output not ready for 50,000 cycles while the others carry target 1 | 0 drops and 0 fills on the other three outputs during and after the stall, at the reset LAG, timeout and caps | `make test` (corner_stall, review_r5_stall, review_r5_stall_gaps) |
-| Recovery after the stall | the stalled output back to no drops within the bound t_rec of the Interface Specification, section 7.4 | last drop 68,412 cycles after the output was ready again against t_rec = 78,333 (review_r5_stall, and review_r5_stall_gaps with mid-packet input gaps), 68,574 against 78,200 (corner_stall), with every condition of the bound measured and met, at the reset LAG (4), timeout (100 us) and caps and an admission bound of 64 cycles; drops stopped in all three | `make test` |
+| Stalled output | one output not ready for 50,000 cycles while the others carry target 1 | 0 drops and 0 fills on the other three outputs during and after the stall, and every input taking each packet at its scheduled time, with every register at its reset value (corner_stall_reset) and with ADMIT at 64 (corner_stall, review_r5_stall, review_r5_stall_gaps) | `make test` |
+| Recovery after the stall | the stalled output back to no drops within the bound t_rec of the Interface Specification, section 7.4 | last drop 67,110 cycles after the output was ready again against t_rec = 78,333 at the reset settings (corner_stall_reset); 69,060 against 78,333 (review_r5_stall, and review_r5_stall_gaps with mid-packet input gaps) and 68,520 against 78,200 (corner_stall) at ADMIT 64; every condition of the bound measured and met, drops stopped in all four | `make test` |
 | Output throughput | a beat in every ready cycle while a packet has waited 16 cycles (Interface Specification, section 3.3) | 0 lost cycles at 256, 512 and 1,024 bytes with tready low one cycle in three and one in 32 | `make test` (throughput) |
 | Tests | every test passes | 107 passed, 0 failed, no known failures: the router's 3 unit and 39 top-level tests, the weighting engine's 32 top-level tests, tables unit test, weight path unit test and accuracy test, and the dedispersion engine's 27 top-level tests, two unit tests and detection test | `make test` |
 | Coverage | 90% of RTL lines and branches | 99.5% of lines (1,500 of 1,507) and 97.8% of branches (3,494 of 3,571), checkers and testbenches excluded, from every test of make test | `make coverage` |
-| Formal | proofs at 2 ports, 4 streams, windows of 4, 8 slots | make ci: 13 passed, 0 failed, 1 known failure (stream_prove, the k-induction of cpr_stream, undecided at its 400 s limit): free list unbounded (k-induction); late and duplicate drops bounded to 20 cycles, consecutive output to 27, epoch atomicity to 21, fill bound to 27 in the core and epoch harnesses, stream unit to 10; reach and cover runs show the first fill beat at the output, two consecutive headers of the watched stream and both refused-mark events inside the proved depths. make release: slot conservation bounded to 18 cycles (99 s) and epoch atomicity across a move to 22 (276 s), with a header after a move reached inside that depth, 3 passed. Two-beat payloads at the small build (Campobasso-PR Formal Proofs, section 2) | `make formal`, `make release` |
+| Formal | proofs at 2 ports, 4 streams, windows of 4, 8 slots | make ci: 13 passed, 0 failed, 1 known failure (stream_prove, the k-induction of cpr_stream, undecided at its 400 s limit): free list unbounded (k-induction), the refusal of a request at a cap included; late and duplicate drops bounded to 20 cycles, consecutive output to 27, epoch atomicity to 21, fill bound to 27 in the core and epoch harnesses, stream unit to 10; reach and cover runs show the first fill beat at the output, two consecutive headers of the watched stream and both refused-mark events inside the proved depths. make release: slot conservation bounded to 18 cycles (715 s beside other work) and epoch atomicity across a move to 22 (276 s), with a header after a move reached inside that depth, 3 passed. Two-beat payloads at the small build (Campobasso-PR Formal Proofs, section 2) | `make formal`, `make release` |
 | Mutants | 30 one-line faults, at most 2 waived | 30 rows: 28 killed, 2 waived (M04 and M06, neither proven equivalent) | `make mutants` |
-| Clock, synthesis | 64 MHz at the slow corner | met by the synthesis estimate, 0.04 ns slack at 15.625 ns | `make synth` |
-| Size, synthesis | | 272,896 cells, 71,078 registers (64,114 of them behind 8,267 clock gates), 14.54 mm2 including 36 SRAM macros (32 x 1P_1024x64, 3 x 1P_1024x32, 1 x 2P_1024x16) | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 64 MHz, and no slew, capacitance or fanout limit violation | whole block: 0 unrouted nets, 0 router DRC violations; setup slack +1.791 ns slow and +4.436 ns fast, hold slack +0.247 ns slow and +0.107 ns fast; 0 max slew, 0 max capacitance and 0 max fanout violations at each corner | `make pnr` |
-| Layout size | | 350,241 standard cells and 36 SRAM macros on a 4,740 x 4,740 um die, 68.7% utilisation, 6.15 mm2 of cells and 9.02 mm2 of macros | `make pnr` |
-| Power under load | | 149.3 mW at the slow corner (103.0 internal, 45.7 switching, 0.61 leakage) and 246.1 mW at the fast corner, from 4,096 cycles of target 1 on the routed netlist | `make power` |
-| Power at idle | | 37.6 mW at the slow corner and 59.7 mW at the fast corner with clocks running and no traffic, from the same window of an idle run | `make power` |
+| Clock, synthesis | 64 MHz at the slow corner | met by the synthesis estimate, 0.004 ns slack at 15.625 ns | `make synth` |
+| Size, synthesis | | 272,729 cells, 71,078 registers (64,114 of them behind 8,267 clock gates), 14.54 mm2 including 36 SRAM macros (32 x 1P_1024x64, 3 x 1P_1024x32, 1 x 2P_1024x16) | `make synth` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners at 64 MHz, and no slew, capacitance or fanout limit violation | whole block: 0 unrouted nets, 0 router DRC violations; setup slack +1.885 ns slow and +4.468 ns fast, hold slack +0.311 ns slow and +0.135 ns fast; 0 max slew, 0 max capacitance and 0 max fanout violations at each corner | `make pnr` |
+| Layout size | | 349,572 standard cells and 36 SRAM macros on a 4,740 x 4,740 um die, 68.8% utilisation, 6.15 mm2 of cells and 9.02 mm2 of macros | `make pnr` |
+| Power under load | | 150.3 mW at the slow corner (102.7 internal, 47.0 switching, 0.61 leakage) and 247.7 mW at the fast corner, from 4,096 cycles of target 1 on the routed netlist | `make power` |
+| Power at idle | | 37.3 mW at the slow corner and 59.3 mW at the fast corner with clocks running and no traffic, from the same window of an idle run | `make power` |
 | Equivalence | routed netlist equal to the RTL | synthesized and routed netlists proved equal to the RTL (SRAM macros compared at their pins) | `make eq` |
 | Gate-level | the netlist passes a top-level test and leaves reset with every control output known from X | smoke passes on the synthesized and routed netlists with every control output known after reset | `make gls` |
 | Protocol models | clean | stream protocol 1,871,651 states (120 s) and stream pipeline 363,662 states (57 s), both clean with the no-slot commit and the refused mark | `make model` |
@@ -273,23 +276,21 @@ below (`make synth`, and `make power` for the power columns, in mW).
 
 | Unit | Cells | Registers | Gated registers | Clock gates | Area (mm2) | Load, slow | Idle, slow | Load, fast | Idle, fast |
 |---|---|---|---|---|---|---|---|---|---|
-| cpr_ingress x4 | 47,425 | 19,504 | 18,920 | 2,468 | 1.277 | 13.33 | 2.84 | 20.31 | 4.16 |
-| cpr_remap | 18,736 | 5,203 | 4,060 | 544 | 0.666 | 1.82 | 1.76 | 2.69 | 2.59 |
-| cpr_stream | 54,173 | 7,098 | 4,445 | 558 | 1.096 | 3.75 | 3.41 | 5.63 | 5.10 |
-| cpr_buffer (32 SRAM macros) | 66,230 | 16,599 | 15,230 | 1,966 | 9.782 | 89.49 | 3.58 | 151.43 | 5.01 |
-| cpr_egress x4 | 81,817 | 22,120 | 21,308 | 2,708 | 1.656 | 12.39 | 3.28 | 19.00 | 4.80 |
-| cpr_ctrl | 3,524 | 554 | 151 | 23 | 0.054 | 0.46 | 0.46 | 0.70 | 0.70 |
-| top level and clock tree | 991 | 0 | 0 | 0 | 0.008 | 28.01 | 22.30 | 46.37 | 37.34 |
-| Total | 272,896 | 71,078 | 64,114 | 8,267 | 14.54 | 149.25 | 37.64 | 246.12 | 59.70 |
+| cpr_ingress x4 | 47,379 | 19,504 | 18,920 | 2,468 | 1.276 | 11.27 | 2.83 | 17.23 | 4.16 |
+| cpr_remap | 18,662 | 5,203 | 4,060 | 544 | 0.665 | 1.82 | 1.75 | 2.69 | 2.59 |
+| cpr_stream | 54,269 | 7,098 | 4,445 | 558 | 1.095 | 3.79 | 3.41 | 5.71 | 5.10 |
+| cpr_buffer (32 SRAM macros) | 66,106 | 16,599 | 15,230 | 1,966 | 9.780 | 90.77 | 3.53 | 153.37 | 4.94 |
+| cpr_egress x4 | 81,868 | 22,120 | 21,308 | 2,708 | 1.658 | 13.34 | 3.29 | 20.44 | 4.81 |
+| cpr_ctrl | 3,461 | 554 | 151 | 23 | 0.054 | 0.46 | 0.46 | 0.70 | 0.69 |
+| top level and clock tree | 984 | 0 | 0 | 0 | 0.008 | 28.84 | 22.07 | 47.60 | 36.95 |
+| Total | 272,729 | 71,078 | 64,114 | 8,267 | 14.54 | 150.29 | 37.34 | 247.73 | 59.26 |
 
 The whole block was laid out at full size, so no reduced size or unit was
-laid out on its own. With the refused bitmap in cpr_stream the layout first
-missed the slew limit at 6 nets and the capacitance limit at 11. A repair
-margin of 20% and a repeat of the repair on the final global routes left one
-slew violation at an SRAM data input, and a buffer at every SRAM input whose
-estimated slew after global routing exceeds 80% of the macro's limit at the
-slow corner (three pins, all in bank 2) clears it (make pnr). The power
-figures were measured on this layout.
+laid out on its own. In the layout of the committed netlist the final global
+routes have no slew or capacitance violation and no SRAM input is over 80%
+of the macro's slew limit, so neither the repeated limit repair nor the SRAM
+input buffers change it (make pnr). The power figures were measured on this
+layout.
 
 ### Weighting engine
 
@@ -390,22 +391,22 @@ by a probe or by reasoning, with its reason.
 ### Router
 
 1. The expected list is not predicted for the full target4 run of make release, because the model's slot bound does not settle there: once the commit windows widen late in the run, each packet that may lose its slot leaves a hole that raises the counts of later requests, and every round flags more packets (Campobasso-PR Verification Plan, section 4). target4 is checked by the scoreboard alone, and target4_short runs the same scenario in make ci with 61 commits against its predicted list.
-2. The stall tests run with an admission bound of 64 cycles rather than the reset value of 1,024, because at 1,024 no packet of the load is refused a slot after the output is ready, and refused positions would take no part in the recovery. A run at the reset admission bound had its last drop 64,843 cycles after ready (Interface Specification, section 7.4) and is not in the test list.
-3. The drop classification of the stall tests assumes that a release runs at most 2 packets and 32 cycles ahead of its output beats, a figure of the microarchitecture rather than of the specification.
+2. In corner_stall_reset the four inputs carry the same mix of streams, so an input held for a slot would fall behind with the others and G with it. Such a hold is caught by the test's checks of the input lag (one packet time) and of the hold inside a packet, and would not show as drops at the healthy outputs. The lag limit is a reading of target 1's 10 Gb/s, and the grant window (8 cycles) and hold slack (8 cycles) of the model are figures of the microarchitecture rather than of the specification. The hold is checked only on inputs without gaps (corner_stall_reset, review_r5_stall and admission_full), because the log has no per-cycle trace of the inputs.
+3. The drop classification of the stall tests assumes that a release runs at most 2 packets and 32 cycles ahead of its output beats. This holds for real packets, but behind queued fills a release can run up to 18 packets ahead (Interface Specification, section 7.4), so a drop classified as an overrun at its commit is not surely one. The scoreboard's window of 3 packets and 40 ready cycles has the same gap, and the model's bound of 40 cycles from release to header may be too tight for a fill queued behind others (found by reasoning, not checked).
 4. The predicted list is wide where slot pressure decides the outcome: open entries are 15,710 of 16,000 in load_256_full, 715 of 960 in admission, 2,174 of 3,074 in malformed_mix, 821 of 2,502 in flush_meets_arm, 2,773 of 14,464 in corner_stall and 2,822 of 19,200 in each of review_r5_stall and review_r5_stall_gaps (4,376, 3,214 and 927 before refused positions were predicted). The scoreboard checks accounting, order and counters in these tests as well.
 5. No top-level test meets a refused mark with a commit, a move, a flush or the 2^32 wrap, and target4 has no slot refusals. The stream unit test covers each of these meetings. How soon a refused head leaves is checked at the top level only against its timeout (corner_refused), and in the stream checker against the release pipeline.
 6. Two of the five core properties do not reach their events inside the proved depth (Campobasso-PR Formal Proofs, section 2): slot conservation is proved to 18 cycles and a full slot lap is not reached by cycle 21, and late and duplicate packets never emitted is proved to 20 cycles while the tagged packet reaches the output at cycle 24. Consecutive output (27 cycles), epoch atomicity across a move (22 cycles, from an abstracted start) and the fill bound (27 cycles) reach theirs. The core proofs use two-beat payloads of the small build.
 7. stream_prove, the k-induction of cpr_stream, does not decide at its 400 s limit and is listed in formal/known_failures.txt. The best figure is abc pdr proving 97 of 347 assertions in 900 s. There is no unbounded proof above the free list.
 8. core_move, core_move_reach and core_slots run in make release only, because core_move alone took up to 1,470 s on a loaded machine. make ci runs the other router proofs.
-9. Fast-corner hold slack is +0.107 ns, from the output register of egress 1 to m1_axis_tdata[162], 0.093 ns short of the flow's 0.2 ns repair margin (make pnr). The buffers at the slowest SRAM inputs are placed by a script after the final global route, which names the macro's slew limit of 0.595 ns itself, because it cannot read it from the Liberty.
+9. Fast-corner hold slack is +0.135 ns, from u_core.u_remap/access_entry_q[9] to A_DIN[9] of the table SRAM of copy 1, 0.065 ns short of the flow's 0.2 ns repair margin (make pnr). The buffers at the slowest SRAM inputs are placed by a script after the final global route, which names the macro's slew limit of 0.595 ns itself, because it cannot read it from the Liberty.
 10. KLayout DRC of the merged GDS ran only on a 400 x 400 um window at an SRAM pin edge. Its markers are all at the window border, in cells that the window cuts, or off-grid Metal1 pins inside the SRAM macro's own layout. A run of the whole block did not get past the density rules in 12 minutes. LVS was not run.
-11. The power runs start from unknown values, and 2,301 nets under load and 121,878 at idle never toggle to a known value. They are counted as static.
+11. The power runs start from unknown values, and 2,303 nets under load and 122,152 at idle never toggle to a known value. They are counted as static.
 12. The layout constraints take the port delays from the clock pin of the register that drives irq, and fail when irq is not driven by exactly one register.
 13. The equivalence check compares the SRAM macros at their pins. A planted fault deep in a counter was still undecided after about 14 minutes, so how deep a fault it finds within its budget is not characterised.
 14. The kit's Liberty marks the clock gate cell sg13g2_lgcp_1 as don't-use, so synthesis names it explicitly and the layout keeps it.
 15. Mutants M04 and M06 are waived without a proof (dv/mutants/waivers.txt). M04 is not equivalent: it changes the order in which streams of one output leave under some tready patterns, which the specification leaves free, and costs no output cycle. An equivalence run for M06 on the small core did not finish.
 16. No top-level test meets a flush and a commit arm in the same cycle, because the APB master completes one command before the next. The stream unit test flush_meets_arm covers that cycle.
-17. OUTPUT_STALL and the stall cause are checked only where the ports decide them, and OUTPUT_STALL may lag the condition by up to 8 cycles in the check. Counter saturation is left to the control unit test.
+17. OUTPUT_STALL and the stall cause are checked only where the ports decide them. The check allows OUTPUT_STALL to lag the condition by up to 8 cycles, where the Interface Specification (section 12) gives one cycle on both edges, and the cause's two-cycle lag is not checked. Counter saturation is left to the control unit test.
 18. The ingress takes 6 cycles from last beat to commit at full-rate input behind a packet that waits for its slot, against a unit budget of 4, and the egress up to 15 cycles from pick to first output beat, against 14. Target 2 still measures 24 cycles.
 19. After a release token or a truncated packet the next packet of that input waits up to 7 cycles for its bank, and two such packets in a row can fill the write staging and lower tready for a few cycles.
 20. The self-test of the tready independence check (a loopback model with a combinational path) was run once and is not kept in the repository.
@@ -415,6 +416,10 @@ by a probe or by reasoning, with its reason.
 24. The unit testbenches run at full size only. The small build is linted, elaborated and used by the formal proofs.
 25. Limits of the specification (section 19): a board that drifts ahead one slice at a time still drags G, a flush of a detaching stream with B far ahead sends B - NE fills, the first three headers after a pause longer than J are sequence errors, and a copy of a packet refused a slot that is sent again later is dropped as a duplicate.
 26. The refused bitmap of cpr_stream (1,024 bits) is not behind clock gates, because each bit loads on its own.
+27. The synthesis estimate meets 64 MHz with 0.004 ns to spare, on a path from rst_n to the dirty-entry pick of the remap table (make synth). The layout meets the clock with +1.885 ns at the slow corner.
+28. The refusal of a slot request at a cap is proved for the free list alone. The ingress side (the refused request ends its admission, counts one no slot and never writes) is checked by the bound checkers in simulation, and the core proofs drive admission bounds of 0 to 63 cycles, below the least value that the register accepts, because their harness sets the configuration directly (Campobasso-PR Formal Proofs, section 7.1).
+29. reset_one_cycle resets the block in mid-packet and with a commit armed, but not while a commit retires or copies back, nor during the table clear. The end of the table clear is checked within 1,024 +/- 32 cycles, not to the edge.
+30. The compare reports the next APB transfer as missing when a reset lands while APB transfers wait behind a table clear, seen with a variant of reset_midtraffic that is not in the test list. The test stimuli avoid that case.
 
 ### Weighting engine
 
@@ -436,6 +441,7 @@ by a probe or by reasoning, with its reason.
 16. The engine's routed netlist is proved equal to its RTL in two steps, through the synthesized netlist that the layout started from. A single step from the RTL to the routed netlist was undecided at its budget of 3,600 s.
 17. The engine's gate-level and power runs use a copy of the testbench without the counter deposits, so counter saturation is not run at gate level.
 18. KLayout DRC and LVS of the engine's GDS were not run.
+19. The compare does not check irq in the cycle before a reset or at the first two edges after it, only that irq is low during the reset. fdw_reset_one_cycle resets a lightly loaded engine (one source), and resets under full load are covered by fdw_reset_traffic, whose resets last 10 and 6 cycles.
 
 ### Dedispersion engine
 
@@ -452,5 +458,6 @@ by a probe or by reasoning, with its reason.
 11. Mutant M84 is waived without a proof (dv/mutants/waivers.txt): it changes which slope entries are cleared in each cycle of the clear after reset, which leaves every entry at zero before any read.
 12. The run of mutant M72 writes about 440 MB of assertion messages into its log.
 13. The Murphi model is cut down to fit five minutes (Dedispersion Engine Interface Specification, section 15.3): one packet a bin, a ring of 4 slots, 2 open bins, KLIM of 1, 7 headers and 2 commits a run, and no values, search or copy-back.
-14. A checker assertion of the bins (a_skip_floor_advances) failed once in dd_reset_traffic on an earlier version of the bins, at the first edge after a one-cycle reset with a commit armed, and has not failed in the runs since. Its cause was not found.
+14. A checker assertion of the bins (a_skip_floor_advances) failed once in dd_reset_traffic on an earlier version of the bins, at the first edge after a one-cycle reset with a commit armed. The property excludes the edge after a reset, so no history of it crosses a reset, and it did not fire in one- and two-cycle resets right after an armed commit (dd_reset_one_cycle). Its cause was not found.
 15. Five of the nine throughput runs of make release (dd_throughput_0_0, 0_1, 1_1, 1_2 and 2_3, 17 of the 37 layouts) were stopped before their end, so the full-length throughput target is measured on 20 layouts. The compare of a full-length throughput run takes 20 to 35 minutes in the reference model.
+16. The reference model counts every saturated or clipped value of a taken packet at its verdict, while a restart within C + 2 edges after the verdict ends the packet's normalization (Dedispersion Engine Interface Specification, section 8.5). No test aims a restart at that window with clipped values, so the model would report a false counter mismatch there.
