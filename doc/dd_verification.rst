@@ -269,6 +269,14 @@ dd_malformed           every error kind, input stops short of, at and past   5.1
                        INPUT_STOP, INPUT_STOP 0 and changed during a packet
 dd_late_dup_fill       late, duplicate and fill packets, bins of fills       8.1, 8.2 (DD1)
                        only, incomplete bins, a packet ahead of the window
+dd_duplicate_channels  duplicates for C = 1, 2, 4 and 8, each counted once,   4.3, 7.2, 8.1, 8.2
+                       writing nothing and leaving its bin's count: a copy
+                       of one entry straight after it, a copy that would
+                       complete the bin, copies of a fill and a fill as a
+                       copy, copies in the newer open bin, a bin closed by
+                       the push, then two entries on one base and a
+                       misaligned entry across the upper half of a packet,
+                       which is unmapped
 dd_saturation          clipped powers and values, PSHIFT and NSHIFT 0 and    6, 8.3, 11
                        31, MEAN_RATE 0
 dd_seq_error           headers past J and behind -K, at both limits, the     7.2 (DD2)
@@ -454,6 +462,12 @@ The following is not checked:
 - DD8 and DD10 at the ports. No test makes a source lag the others behind a
   closed bin B - 1, or lowers RUN_MAX under an open run whose next output is
   a hit. The tables unit test covers DD8.
+- Written bits of a packet's upper channels. Two packets judged into one bin
+  cover the same channels or none in common, because a base must be a
+  multiple of C and LAYOUT can change only across a restart. A duplicate is
+  therefore always found through its base channel, and a written mask that
+  marks only the lower channels of a packet of C = 2, 4 or 8 passes every
+  test.
 - DD9 at the ports, which needs DD7 to show (Campobasso-PR Dedispersion
   Engine Design Review).
 - Runs of more than 2^31 outputs. dd_wrap crosses the 2^32 wrap from an

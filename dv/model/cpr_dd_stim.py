@@ -534,6 +534,138 @@ def test_late_dup_fill(stim):
     time = run_bins(stim, time, seq + 7, 14, pulse_every=6)
 
 
+# Layouts of the duplicate test: size code, log2 A, log2 C
+DUPLICATE_LAYOUTS = ((0, 1, 0), (2, 2, 0), (0, 1, 1), (1, 0, 2), (2, 1, 3))
+
+
+def duplicate_tables(stim, bases):
+    """Map entries (0, k) at the given bases, gains and slopes of their
+    channels, and a commit while H is unset."""
+    width = 1 << stim.channels_log2
+    for group, base in enumerate(bases):
+        stim.map_entry(0, group, base)
+    for channel in sorted({base + k for base in set(bases) for k in range(width)
+                           if base % width == 0}):
+        stim.table_write(TABLE_GAIN, channel, stim.rng.randrange(0x80, 0x200) | 0x10000)
+        stim.table_write(TABLE_SLOPE, channel, slope_for(channel, stim.klim, 0, stim.rng))
+    bound = stim.commit(0)
+    stim.enable(1)
+    return stim.apb_time + bound + DONE_MARGIN
+
+
+def duplicate_counters(stim, time):
+    """Taken, duplicate, fill and missing counters and the causes, read once
+    the verdicts have settled."""
+    stim.apb_time = max(stim.apb_time, time + QUIET)
+    for counter in (1, 6, 7, 9):
+        stim.read(COUNTER + 4 * counter)
+    stim.read(IRQ_STATUS)
+    stim.read(NEWEST)
+    return stim.apb_time
+
+
+def test_duplicate_channels(stim):
+    """Duplicates of one entry and of two entries with the same base, for one,
+    two, four and eight channels a packet."""
+    time = CLEAR_END
+    for size, inputs_log2, channels_log2 in DUPLICATE_LAYOUTS:
+        width = 1 << channels_log2
+        configure(stim, time, size=size, inputs_log2=inputs_log2, channels_log2=channels_log2,
+                  klim=4)
+        stim.maps = {}
+        bases = spread_bases(3, channels_log2, stim.rng)
+        ready = duplicate_tables(stim, bases)
+        one, two, three = (0, 0), (0, 1), (0, 2)
+        seq = 0x100 * (size + 1) + 0x20 * (inputs_log2 + 4 * channels_log2)
+
+        # One entry twice in an open bin, the copy with a pulse
+        stim.comment(f"size {size}, A = {1 << inputs_log2}, C = {width}: entries at {bases}")
+        time = stim.packet(ready, *one, seq)
+        time = stim.packet(time, *one, seq, pulse="ff:900")
+        time = duplicate_counters(stim, time)
+        time = stim.packet(time, *two, seq)
+        time = stim.packet(time, *three, seq)
+        seq += 1
+
+        # A copy that would complete the bin, then its last packet
+        time = stim.packet(time, *one, seq)
+        time = stim.packet(time, *two, seq)
+        time = stim.packet(time, *two, seq, pulse="ff:700")
+        time = stim.packet(time, *three, seq)
+        seq += 1
+
+        # Copies of a fill, and a fill as the copy
+        time = stim.packet(time, *one, seq, fill=1)
+        time = stim.packet(time, *one, seq, pulse="ff:500")
+        time = stim.packet(time, *two, seq)
+        time = stim.packet(time, *two, seq, fill=1)
+        time = stim.packet(time, *three, seq)
+        seq += 1
+
+        # Copies in the newer of two open bins, and three copies in a row
+        time = stim.packet(time, *one, seq + 1)
+        time = stim.packet(time, *one, seq + 1, pulse="ff:600")
+        time = stim.bin(time, seq, entries=[one, two])
+        time = stim.packet(time, *two, seq, pulse="ff:400")
+        time = stim.packet(time, *three, seq)
+        time = stim.packet(time, *two, seq + 1)
+        time = stim.packet(time, *three, seq + 1)
+        seq += 2
+        for _ in range(3):
+            time = stim.packet(time, *three, seq, pulse="ff:300")
+        time = stim.packet(time, *three, seq)
+        time = stim.packet(time, *one, seq)
+        time = stim.packet(time, *two, seq)
+        seq += 1
+
+        # A bin with a copy that only the push closes
+        time = stim.packet(time, *one, seq)
+        time = stim.packet(time, *one, seq)
+        time = run_bins(stim, time, seq + 1, 5, pulse_every=2)
+        seq += 6
+
+        # Whole bins, each with a copy of one entry
+        entries = [one, two, three]
+        for k in range(9):
+            copy = entries[k % 3]
+            for position, entry in enumerate(entries):
+                time = stim.packet(time, *entry, seq)
+                if position == k % 3 and k % 3 != 2:
+                    time = stim.packet(time, *copy, seq, pulse="ff:800")
+            if k % 3 == 2:
+                # The last packet closes the bin, so its copy is late
+                time = stim.packet(time, *copy, seq)
+            seq += 1
+        time = run_bins(stim, time, seq, 4, pulse_every=2)
+        seq += 4
+        time = duplicate_counters(stim, time + sweep_time(30))
+
+        # Two entries with the same channels: the third takes the base of the
+        # first, and a fourth entry lies across the upper half of the first
+        # packet, which the lookup refuses as misaligned
+        configure(stim, time, size=size, inputs_log2=inputs_log2, channels_log2=channels_log2,
+                  klim=4)
+        twins = [bases[0], bases[1], bases[0]]
+        if width > 1:
+            twins.append(bases[0] + width // 2)
+        ready = duplicate_tables(stim, twins)
+        four = (0, 3)
+        seq += 0x10
+        time = ready
+        orders = ([one, two, three], [three, one, two], [three, two, one])
+        for k in range(12):
+            order = orders[k % 3]
+            for entry in order:
+                fill = 1 if (k % 4 == 3 and entry == order[0]) else None
+                time = stim.packet(time, *entry, seq, fill=fill,
+                                   pulse=("ff:600" if entry == order[1] else None))
+            if width > 1:
+                time = stim.packet(time, *four, seq)
+            seq += 1
+        time = duplicate_counters(stim, time + sweep_time(8))
+        time = stim.apb_time + sweep_time(4)
+
+
 def test_jumps(stim):
     """Jumps within J with 256-byte packets back to back: the window is
     pushed, bins close missing and slots are cleared before reuse."""
@@ -1076,6 +1208,7 @@ TESTS = {
     "dd_unmapped": (test_unmapped, 304),
     "dd_seq_error": (test_seq_error, 305),
     "dd_late_dup_fill": (test_late_dup_fill, 306),
+    "dd_duplicate_channels": (test_duplicate_channels, 328),
     "dd_jumps": (test_jumps, 307),
     "dd_overload": (test_overload, 308),
     "dd_clamp": (test_clamp, 309),
