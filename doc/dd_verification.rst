@@ -263,6 +263,14 @@ dd_thresh_min          THRESH at its minimum with RUN_MAX 1 and scales       10.
                        from 0 to 0xFFFF, changed while running
 dd_reset_traffic       reset in mid-packet and during an armed commit, APB   13
                        accesses and commands in the first cycle after it
+dd_reset_one_cycle     rst_n low for one edge in mid-packet with a commit    13, 7.4, 9.3
+                       armed, on the edge after the verdict that closes bin
+                       B - 1, during bin closes with records waiting,
+                       during a pass, during the clear with a table write
+                       waiting, and at each of nine edges after a verdict
+                       while outputs are skipped, each followed by an APB
+                       read and a packet in the first cycle, a command that
+                       waits for the clear, and traffic with records
 dd_unmapped            packets during the clear, invalid, misaligned and     7.1, 7.2, 8.2
                        out-of-band entries, bins closed by the push
 dd_malformed           every error kind, input stops short of, at and past   5.1, 5.3
@@ -470,6 +478,14 @@ The following is not checked:
   test.
 - DD9 at the ports, which needs DD7 to show (Campobasso-PR Dedispersion
   Engine Design Review).
+- Records of a time base that a reset ends. The compare takes every
+  predicted record of such a time base that is not in the log as lost with
+  the FIFO, however long before the reset it was made, so a sweep that
+  stops before a reset is not found by the records. The counters of the
+  sweep and of the records are read only at the final dump.
+- STATUS.cleared while the run is going. It is checked only at the final
+  dump, and the end of the clear at the ports only through the lookups
+  that it makes unmapped.
 - Runs of more than 2^31 outputs. dd_wrap crosses the 2^32 wrap from an
   origin close to it.
 - The detection figures on the RTL, which are measured in the model only.

@@ -69,6 +69,8 @@ QUIET = 120
 # Cycles kept free of input before and after a commit or restart that is not
 # meant to race the packets: hand-over, verdict queue and lookup
 SETTLE = 80
+# Edges from a packet's last beat to its entry into the verdict queue
+HANDOVER = 6
 # Marks a stimulus that races packets against restarts on purpose
 RACE_MARK = "race:"
 
@@ -983,6 +985,137 @@ def test_reset_traffic(stim):
     run_bins(stim, end, 0x200, 14, pulse_every=5)
 
 
+def bins_with_times(stim, time, seq, count):
+    """Whole bins from seq, and the header time of each packet in order."""
+    headers = []
+    for k in range(count):
+        for entry in sorted(stim.maps):
+            header = max(time, stim.in_time)
+            time = stim.packet(header, *entry, seq + k)
+            headers.append(header)
+    return time, headers
+
+
+def short_reset(stim, at, seq, enable=True, polls=()):
+    """rst_n low for the one edge at, then an APB read and a packet in the
+    first cycle after it. The packet is disabled at its header. With enable,
+    the packets after the enable are unmapped, and a COMMAND write issued
+    at once waits for the end of the clear."""
+    assert stim.apb_time <= at, "APB commands planned past a reset"
+    stim.reset(at, 1)
+    first = at + 1
+    stim.in_time = first
+    stim.read(COUNTER, first)
+    stim.read(STATUS)
+    stim.read(IRQ_STATUS)
+    time = stim.packet(first, 0, 0, seq)
+    if enable:
+        # Past the verdict window of the packets that the reset forgot, which
+        # the compare would otherwise take as racing the enable
+        stim.enable(1, first + SETTLE)
+        time = stim.packet(stim.apb_time + 8, 0, 1, seq + 1)
+        time = stim.packet(time, 0, 2, seq + 2)
+        for offset in polls:
+            stim.read(STATUS, first + offset)
+        # Issued at once, it completes when the clear has finished
+        stim.write(COMMAND, CLEAR)
+        stim.apb_time = max(stim.apb_time, stim.clear_end)
+    return max(time, stim.apb_time)
+
+
+def test_reset_one_cycle(stim):
+    """One-cycle resets in traffic: with a commit armed in mid-packet, on
+    the close of the bin before a commit's boundary, during bin closes with
+    the sweep busy, during a pass with the input idle, during the clear
+    after reset with a table write waiting, and while outputs are skipped."""
+    stim.pace(0, "full")
+    cycles = packet_cycles(2)
+    last_beat = cycles - 1
+
+    # Commit armed, reset in mid-packet
+    ready = start(stim, entries=4, klim=8)
+    seq = 0x400
+    time = run_bins(stim, ready, seq, 14, pulse_every=3)
+    seq += 14
+    rewrite_tables(stim, 2, time=time + SETTLE)
+    stim.commit(seq + 5)
+    time, headers = bins_with_times(stim, stim.apb_time + SETTLE, seq, 2)
+    time, more = bins_with_times(stim, time, seq + 2, 1)
+    stim.comment("one-cycle reset in mid-packet with a commit armed")
+    time = short_reset(stim, more[1] + 12, 0x40)
+    stim.ready(time, "random:50:11")
+
+    # Reset on the edge after the close of bin B - 1, which swaps the maps
+    ready = start(stim, entries=4, klim=8, time=time)
+    stim.ready(ready, "on")
+    seq = 0x500
+    time = run_bins(stim, ready, seq, 14, pulse_every=2)
+    seq += 14
+    rewrite_tables(stim, 2, time=time + SETTLE)
+    stim.commit(seq + 2)
+    time, headers = bins_with_times(stim, stim.apb_time + SETTLE, seq, 2)
+    stim.comment("one-cycle reset on the edge after the verdict that closes bin B - 1")
+    time = short_reset(stim, headers[-1] + last_beat + HANDOVER + 1, 0x50)
+
+    # Bins closing while the sweep is busy and records wait
+    ready = start(stim, entries=4, klim=4, time=time)
+    stim.ready(ready, "random:30:5")
+    seq = 0x600
+    time, headers = bins_with_times(stim, ready, seq, 10)
+    stim.comment("one-cycle reset three edges after the verdict that closes the tenth bin")
+    time = short_reset(stim, headers[-1] + last_beat + HANDOVER + 3, 0x60)
+
+    # A pass in progress with the input idle and candidate tready in spells
+    ready = start(stim, entries=4, klim=4, time=time)
+    stim.ready(ready, "spells:50:40:3")
+    seq = 0x700
+    time, headers = bins_with_times(stim, ready, seq, 8)
+    stim.comment("one-cycle reset during a pass, 300 cycles after the last verdict")
+    reset_at = headers[-1] + last_beat + HANDOVER + 300
+    time = short_reset(stim, reset_at, 0x70, enable=False)
+    stim.ready(reset_at + 1, "on")
+
+    # A table write waiting for the clear, cut by the next reset
+    stim.write(TABLE_DATA, 0x80000000, stim.apb_time + 4)
+    stim.write(TABLE_INDEX, TABLE_MAP << 16)
+    stim.write(TABLE_OP, OP_WRITE)
+    stim.comment("one-cycle reset during the clear, with a table write waiting")
+    time = short_reset(stim, reset_at + 400, 0x80, polls=range(500, 1100, 50))
+
+    # Outputs skipped under overload with a commit armed, the reset at each
+    # edge of a bin's verdict and the skip that follows it, and the boundary
+    # far ahead or where the skips reach it
+    for offset in range(9):
+        ahead = 2000 if offset % 2 else 186 + offset
+        time = overload_reset(stim, time, offset, ahead, 0x90 + 4 * offset)
+
+    # Traffic and records again
+    ready = start(stim, entries=4, klim=8, time=time)
+    time = run_bins(stim, ready, 0x900, 16, pulse_every=4)
+    stim.read(STATUS, stim.quiet(time, 16))
+    stim.read(NEWEST)
+
+
+def overload_reset(stim, time, offset, ahead, seq_after):
+    """700 bins of one 256-byte packet each, faster than the sweep, a commit
+    armed ahead bins past the first, and a one-cycle reset offset edges
+    after the verdict of the last packet."""
+    ready = start(stim, entries=1, size=0, inputs_log2=0, channels_log2=1, klim=16, time=time)
+    seq = 0x1000 + 0x1000 * offset
+    time = run_bins(stim, ready, seq, 8)
+    seq += 8
+    rewrite_tables(stim, 2, time=time + SETTLE)
+    stim.commit(seq + ahead)
+    time, headers = bins_with_times(stim, stim.apb_time + SETTLE, seq, 700)
+    stim.read(COUNTER + 4 * 12, headers[-1] - 200)
+    stim.read(COUNTER + 4 * 13)
+    stim.read(NEXT_OUTPUT)
+    stim.read(STATUS)
+    stim.comment(f"one-cycle reset {offset} edges after a verdict while outputs are skipped")
+    return short_reset(stim, headers[-1] + packet_cycles(0) - 1 + HANDOVER + offset,
+                       seq_after)
+
+
 def test_apb_rules(stim):
     """Reset values, unlisted addresses, strobes, refused values, locked
     registers, counters, causes and table operations."""
@@ -1222,6 +1355,7 @@ TESTS = {
     "dd_pass_over": (test_pass_over, 326),
     "dd_ring_reuse": (test_ring_reuse, 327),
     "dd_reset_traffic": (test_reset_traffic, 316),
+    "dd_reset_one_cycle": (test_reset_one_cycle, 329),
     "dd_apb_rules": (test_apb_rules, 317),
     "dd_latency": (test_latency, 318),
     "dd_throughput_short": (test_throughput, 320),
