@@ -277,7 +277,7 @@ dd_malformed           every error kind, input stops short of, at and past   5.1
                        INPUT_STOP, INPUT_STOP 0 and changed during a packet
 dd_late_dup_fill       late, duplicate and fill packets, bins of fills       8.1, 8.2 (DD1)
                        only, incomplete bins, a packet ahead of the window
-dd_duplicate_channels  duplicates for C = 1, 2, 4 and 8, each counted once,   4.3, 7.2, 8.1, 8.2
+dd_duplicate_channels  duplicates for C = 1, 2, 4 and 8, each counted once,  4.3, 7.2, 8.1, 8.2
                        writing nothing and leaving its bin's count: a copy
                        of one entry straight after it, a copy that would
                        complete the bin, copies of a fill and a fill as a
