@@ -267,10 +267,12 @@ dd_reset_one_cycle     rst_n low for one edge in mid-packet with a commit    13,
                        armed, on the edge after the verdict that closes bin
                        B - 1, during bin closes with records waiting,
                        during a pass, during the clear with a table write
-                       waiting, and at each of nine edges after a verdict
-                       while outputs are skipped, each followed by an APB
-                       read and a packet in the first cycle, a command that
-                       waits for the clear, and traffic with records
+                       waiting, at each of nine edges after a verdict
+                       while outputs are skipped, and up to four edges
+                       after the jump that passes closed bins over, each
+                       followed by an APB read and a packet in the first
+                       cycle, a command that waits for the clear, and
+                       traffic with records
 dd_unmapped            packets during the clear, invalid, misaligned and     7.1, 7.2, 8.2
                        out-of-band entries, bins closed by the push
 dd_malformed           every error kind, input stops short of, at and past   5.1, 5.3

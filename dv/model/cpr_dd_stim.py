@@ -1027,7 +1027,8 @@ def test_reset_one_cycle(stim):
     """One-cycle resets in traffic: with a commit armed in mid-packet, on
     the close of the bin before a commit's boundary, during bin closes with
     the sweep busy, during a pass with the input idle, during the clear
-    after reset with a table write waiting, and while outputs are skipped."""
+    after reset with a table write waiting, while outputs are skipped, and
+    as closed bins are passed over."""
     stim.pace(0, "full")
     cycles = packet_cycles(2)
     last_beat = cycles - 1
@@ -1089,6 +1090,10 @@ def test_reset_one_cycle(stim):
         ahead = 2000 if offset % 2 else 186 + offset
         time = overload_reset(stim, time, offset, ahead, 0x90 + 4 * offset)
 
+    # Closed bins passed over after two jumps, the reset near the skip
+    for offset in range(5):
+        time = jump_reset(stim, time, offset, 0xC0 + 4 * offset)
+
     # Traffic and records again
     ready = start(stim, entries=4, klim=8, time=time)
     time = run_bins(stim, ready, 0x900, 16, pulse_every=4)
@@ -1114,6 +1119,27 @@ def overload_reset(stim, time, offset, ahead, seq_after):
     stim.comment(f"one-cycle reset {offset} edges after a verdict while outputs are skipped")
     return short_reset(stim, headers[-1] + packet_cycles(0) - 1 + HANDOVER + offset,
                        seq_after)
+
+
+def jump_reset(stim, time, offset, seq_after):
+    """Two jumps with 256-byte packets back to back, the second while empty
+    bins of the first still wait for their slot clear, a commit armed past
+    both, and a one-cycle reset offset edges after the verdict of the
+    packet that passes the closed bins over."""
+    ready = start(stim, entries=1, size=0, inputs_log2=0, channels_log2=1, klim=6,
+                  jump=0x400, time=time)
+    seq = 0x8000 + 0x1000 * offset
+    time = run_bins(stim, ready, seq, 8, pulse_every=3)
+    seq += 8
+    rewrite_tables(stim, 2, time=time + SETTLE)
+    stim.commit(seq + 1200)
+    time = run_bins(stim, stim.apb_time + SETTLE, seq, 8)
+    seq += 7 + 300
+    time = run_bins(stim, time, seq, 2)
+    seq += 1 + 450
+    time, headers = bins_with_times(stim, time, seq, 1)
+    stim.comment(f"one-cycle reset {offset} edges after the verdict of a jump")
+    return short_reset(stim, headers[-1] + packet_cycles(0) - 1 + HANDOVER + offset, seq_after)
 
 
 def test_apb_rules(stim):
