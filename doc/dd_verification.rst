@@ -201,7 +201,11 @@ counters 0 to 10, 15 to 18                         within the range of their eve
 counters 11 to 14 and 19 (sweep and records)       at the final dump only, against the tallies
                                                    of the search compare
 NEXT_OUTPUT                                        at the final dump only
-IRQ_STATUS                                         not checked
+IRQ_STATUS, also in the final dump                 malformed, unmapped, sequence error, late,
+                                                   duplicate and missing causes, set when an
+                                                   event surely came after the last reset or
+                                                   W1C of the bit, clear when none can have
+                                                   come, from the windows of their counters
 =================================================  ===============================================
 
 The final dump checks every counter, STATUS with its epoch, busy and armed
@@ -450,9 +454,10 @@ DD8 were settled with it.
 
 The following is not checked:
 
-- The interrupt. The compare parses the irq lines of the log but does not
-  check them, and it does not check IRQ_STATUS reads. The causes are checked
-  only by the assertions of the control unit's checker.
+- The interrupt line and most causes. The compare parses the irq lines of
+  the log but does not check them. Of IRQ_STATUS it checks only the causes
+  of the ingress and the verdicts (section 2.5). The others are checked only
+  by the assertions of the control unit's checker.
 - The figures of section 14 other than tready, as section 4 states.
 - The verdict edge. The model judges every packet at its hand-over edge and
   ignores the wait in the verdict queue, and the counters allow 64 edges for

@@ -26,6 +26,12 @@ TIMED_REGISTERS = ("HIGHEST", "BOUNDARY", "NEWEST", "EXPECT", "TABLE_DATA0", "TA
 CUT_WINDOW = 64
 SWEEP_COUNTERS = (model.C_CLAMPED, model.C_SKIPPED, model.C_RECORDS, model.C_DROPS,
                   model.C_DISCARDED_OUTPUTS)
+# Interrupt causes of the ingress and the verdicts, timed as their counters
+VERDICT_CAUSES = (model.Q_MALFORMED, model.Q_UNMAPPED, model.Q_SEQUENCE, model.Q_LATE,
+                  model.Q_DUPLICATE, model.Q_MISSING)
+CAUSE_NAMES = {model.Q_MALFORMED: "malformed", model.Q_UNMAPPED: "unmapped",
+               model.Q_SEQUENCE: "sequence error", model.Q_LATE: "late",
+               model.Q_DUPLICATE: "duplicate", model.Q_MISSING: "missing"}
 # A stimulus that races packets against restarts on purpose says so in a
 # comment line starting with this mark
 RACE_MARK = "# race:"
@@ -587,11 +593,34 @@ def compare_apb(engine, apb_expect, log, results):
             results.check(record.data & mask == state["status"] & mask,
                           f"{text}: STATUS reads {record.data:#010x}, expected "
                           f"{state['status']:#010x} in bits {mask:#04x}", "read")
+        elif expected[0] == "causes":
+            check_causes(engine, log, record, text, results)
         elif expected[0] == "counter" and expected[1] not in SWEEP_COUNTERS:
             (least, most), _ = counter_bounds(engine, expected[1], record.cycle)
             results.check(least <= record.data <= most,
                           f"{text}: counter {expected[1]} ({model.COUNTER_NAMES[expected[1]]}) "
                           f"reads {record.data}, expected {least} to {most}", "counter")
+
+
+def check_causes(engine, log, record, text, results):
+    """The verdict causes of an IRQ_STATUS read: set when an event surely
+    came after the last reset or W1C of the bit, clear when none could."""
+    address = model.ADDR["IRQ_STATUS"]
+    for index in VERDICT_CAUSES:
+        clears = [edge for edge in engine.cause_clears[index] if edge <= record.cycle]
+        clears += [write.cycle for write in log.apb
+                   if write.write and not write.dump and (write.address & 0xFFC) == address
+                   and write.cycle < record.cycle
+                   and model.merge(0, write.data, write.strobe or 0xF) >> index & 1]
+        start = max(clears, default=-INF)
+        least, most = engine.causes[index].bounds(start, record.cycle)
+        seen = record.data >> index & 1
+        if least > 0:
+            results.check(seen == 1, f"{text}: {CAUSE_NAMES[index]} cause clear after "
+                                     f"{least} or more events", "cause")
+        elif most == 0:
+            results.check(seen == 0, f"{text}: {CAUSE_NAMES[index]} cause set with no "
+                                     "event since its last clear", "cause")
 
 
 def compare_busy(engine, log, results):
@@ -667,6 +696,7 @@ def compare_dump(engine, log, results, stream, tallies, drops_possible):
         results.check(least <= record.data <= most,
                       f"dump: counter {index} ({model.COUNTER_NAMES[index]}) reads {record.data}, "
                       f"expected {least if least == most else f'{least} to {most}'}", "counter")
+    check_causes(engine, log, values[model.ADDR["IRQ_STATUS"]], "dump", results)
     status = values[model.ADDR["STATUS"]].data
     expected = engine.status_fields()
     mask = 0xFFFF00F4
