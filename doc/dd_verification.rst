@@ -201,7 +201,11 @@ counters 0 to 10, 15 to 18                         within the range of their eve
 counters 11 to 14 and 19 (sweep and records)       at the final dump only, against the tallies
                                                    of the search compare
 NEXT_OUTPUT                                        at the final dump only
-IRQ_STATUS                                         not checked
+IRQ_STATUS, also in the final dump                 malformed, unmapped, sequence error, late,
+                                                   duplicate and missing causes, set when an
+                                                   event surely came after the last reset or
+                                                   W1C of the bit, clear when none can have
+                                                   come, from the windows of their counters
 =================================================  ===============================================
 
 The final dump checks every counter, STATUS with its epoch, busy and armed
@@ -263,12 +267,30 @@ dd_thresh_min          THRESH at its minimum with RUN_MAX 1 and scales       10.
                        from 0 to 0xFFFF, changed while running
 dd_reset_traffic       reset in mid-packet and during an armed commit, APB   13
                        accesses and commands in the first cycle after it
+dd_reset_one_cycle     rst_n low for one edge in mid-packet with a commit    13, 7.4, 9.3
+                       armed, on the edge after the verdict that closes bin
+                       B - 1, during bin closes with records waiting,
+                       during a pass, during the clear with a table write
+                       waiting, at each of nine edges after a verdict
+                       while outputs are skipped, and up to four edges
+                       after the jump that passes closed bins over, each
+                       followed by an APB read and a packet in the first
+                       cycle, a command that waits for the clear, and
+                       traffic with records
 dd_unmapped            packets during the clear, invalid, misaligned and     7.1, 7.2, 8.2
                        out-of-band entries, bins closed by the push
 dd_malformed           every error kind, input stops short of, at and past   5.1, 5.3
                        INPUT_STOP, INPUT_STOP 0 and changed during a packet
 dd_late_dup_fill       late, duplicate and fill packets, bins of fills       8.1, 8.2 (DD1)
                        only, incomplete bins, a packet ahead of the window
+dd_duplicate_channels  duplicates for C = 1, 2, 4 and 8, each counted once,  4.3, 7.2, 8.1, 8.2
+                       writing nothing and leaving its bin's count: a copy
+                       of one entry straight after it, a copy that would
+                       complete the bin, copies of a fill and a fill as a
+                       copy, copies in the newer open bin, a bin closed by
+                       the push, then two entries on one base and a
+                       misaligned entry across the upper half of a packet,
+                       which is unmapped
 dd_saturation          clipped powers and values, PSHIFT and NSHIFT 0 and    6, 8.3, 11
                        31, MEAN_RATE 0
 dd_seq_error           headers past J and behind -K, at both limits, the     7.2 (DD2)
@@ -432,9 +454,10 @@ DD8 were settled with it.
 
 The following is not checked:
 
-- The interrupt. The compare parses the irq lines of the log but does not
-  check them, and it does not check IRQ_STATUS reads. The causes are checked
-  only by the assertions of the control unit's checker.
+- The interrupt line and most causes. The compare parses the irq lines of
+  the log but does not check them. Of IRQ_STATUS it checks only the causes
+  of the ingress and the verdicts (section 2.5). The others are checked only
+  by the assertions of the control unit's checker.
 - The figures of section 14 other than tready, as section 4 states.
 - The normalization cut by a restart. The model counts every saturated or
   clipped value of a taken packet at its verdict, while the engine does not
@@ -460,8 +483,22 @@ The following is not checked:
 - DD8 and DD10 at the ports. No test makes a source lag the others behind a
   closed bin B - 1, or lowers RUN_MAX under an open run whose next output is
   a hit. The tables unit test covers DD8.
+- Written bits of a packet's upper channels. Two packets judged into one bin
+  cover the same channels or none in common, because a base must be a
+  multiple of C and LAYOUT can change only across a restart. A duplicate is
+  therefore always found through its base channel, and a written mask that
+  marks only the lower channels of a packet of C = 2, 4 or 8 passes every
+  test.
 - DD9 at the ports, which needs DD7 to show (Campobasso-PR Dedispersion
   Engine Design Review).
+- Records of a time base that a reset ends. The compare takes every
+  predicted record of such a time base that is not in the log as lost with
+  the FIFO, however long before the reset it was made, so a sweep that
+  stops before a reset is not found by the records. The counters of the
+  sweep and of the records are read only at the final dump.
+- STATUS.cleared while the run is going. It is checked only at the final
+  dump, and the end of the clear at the ports only through the lookups
+  that it makes unmapped.
 - Runs of more than 2^31 outputs. dd_wrap crosses the 2^32 wrap from an
   origin close to it.
 - The detection figures on the RTL, which are measured in the model only.
