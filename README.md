@@ -228,7 +228,7 @@ The duration of .ci/run from clean clones with an empty HOME was measured as
 below. The budget is 25 minutes on 8 processors and 90 minutes on 2. Every
 run but the last shared the machine with other work, whose load is given.
 With the dedispersion engine in make ci, the 8-processor budget was met in
-runs 6 and 7 (24.3 and 23.1 minutes), and the 2-processor budget is not
+runs 6 to 8 (24.3, 23.1 and 23.8 minutes), and the 2-processor budget is not
 shown to hold (known issues).
 
 | Run | Design | Processors | Wall time | Result | Load beside it |
@@ -239,7 +239,8 @@ shown to hold (known issues).
 | 4 | with the dedispersion engine | 8, at a lower scheduling priority | stopped after 45 minutes | six proofs had reached their limits of then (300 and 500 s), which are now at least three times the times measured here | run 5 beside it |
 | 5 | with the dedispersion engine | 2 (taskset -c 0,1) | stopped after 59.7 minutes | 7 of 107 tests, 25 of 25 proofs, 6 coverage builds and 0 of 91 mutants done, so it would not have finished within 90 minutes | runs 4 and 6 beside it |
 | 6 | with the dedispersion engine and the proof limits of today | 8 | 24.3 minutes | exit 0: lint, elab, 107 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | run 5 beside it for its first 14 minutes |
-| 7 | the committed design | 8 | 23.1 minutes | exit 0: every check of run 6 passed again | none, load average 1.2 at its start |
+| 7 | with the dedispersion engine, before the slot refusal at a cap | 8 | 23.1 minutes | exit 0: every check of run 6 passed again | none, load average 1.2 at its start |
+| 8 | with the slot refusal at a cap and the router's and weighting engine's new tests, before the dedispersion engine's two new tests | 8 | 23.8 minutes | exit 0: lint, elab, 112 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | one simulation at a time beside it, load average 3 to 7 |
 
 ## Measured results
 
@@ -257,8 +258,8 @@ committed design. Targets are the customer's figures.
 | Stalled output | one output not ready for 50,000 cycles while the others carry target 1 | 0 drops and 0 fills on the other three outputs during and after the stall, and every input taking each packet at its scheduled time, with every register at its reset value (corner_stall_reset) and with ADMIT at 64 (corner_stall, review_r5_stall, review_r5_stall_gaps) | `make test` |
 | Recovery after the stall | the stalled output back to no drops within the bound t_rec of the Interface Specification, section 7.4 | last drop 67,110 cycles after the output was ready again against t_rec = 78,333 at the reset settings (corner_stall_reset); 69,060 against 78,333 (review_r5_stall, and review_r5_stall_gaps with mid-packet input gaps) and 68,520 against 78,200 (corner_stall) at ADMIT 64; every condition of the bound measured and met, drops stopped in all four | `make test` |
 | Output throughput | a beat in every ready cycle while a packet has waited 16 cycles (Interface Specification, section 3.3) | 0 lost cycles at 256, 512 and 1,024 bytes with tready low one cycle in three and one in 32 | `make test` (throughput) |
-| Tests | every test passes | 107 passed, 0 failed, no known failures: the router's 3 unit and 39 top-level tests, the weighting engine's 32 top-level tests, tables unit test, weight path unit test and accuracy test, and the dedispersion engine's 27 top-level tests, two unit tests and detection test | `make test` |
-| Coverage | 90% of RTL lines and branches | 99.5% of lines (1,500 of 1,507) and 97.8% of branches (3,494 of 3,571), checkers and testbenches excluded, from every test of make test | `make coverage` |
+| Tests | every test passes | 114 passed, 0 failed, no known failures: the router's 3 unit and 42 top-level tests, the weighting engine's 34 top-level tests, tables unit test, weight path unit test and accuracy test, and the dedispersion engine's 29 top-level tests, two unit tests and detection test | `make test` |
+| Coverage | 90% of RTL lines and branches | 99.5% of lines (1,501 of 1,508) and 97.8% of branches (3,496 of 3,573), checkers and testbenches excluded, from every test of make test | `make coverage` |
 | Formal | proofs at 2 ports, 4 streams, windows of 4, 8 slots | make ci: 13 passed, 0 failed, 1 known failure (stream_prove, the k-induction of cpr_stream, undecided at its 400 s limit): free list unbounded (k-induction), the refusal of a request at a cap included; late and duplicate drops bounded to 20 cycles, consecutive output to 27, epoch atomicity to 21, fill bound to 27 in the core and epoch harnesses, stream unit to 10; reach and cover runs show the first fill beat at the output, two consecutive headers of the watched stream and both refused-mark events inside the proved depths. make release: slot conservation bounded to 18 cycles (715 s beside other work) and epoch atomicity across a move to 22 (276 s), with a header after a move reached inside that depth, 3 passed. Two-beat payloads at the small build (Campobasso-PR Formal Proofs, section 2) | `make formal`, `make release` |
 | Mutants | 30 one-line faults, at most 2 waived | 30 rows: 28 killed, 2 waived (M04 and M06, neither proven equivalent) | `make mutants` |
 | Clock, synthesis | 64 MHz at the slow corner | met by the synthesis estimate, 0.004 ns slack at 15.625 ns | `make synth` |
@@ -301,7 +302,7 @@ layout.
 | Latency | header beat in to header beat out within 32 cycles at an idle output | 24 cycles at 256, 512 and 1,024 bytes, the header waiting for its first payload beat's weight | `make test` (fdw_latency) |
 | Arithmetic | output bit-exact, weight within 2 LSB of its 18-bit parts | every output packet of every test equal to the reference model; worst errors against exact evaluation over 40,000 random models and 24,576 table corners: delay 2.212e-16 s (bound 2^-52 s), phase 2.365e-7 turn (bound 2.387e-7), weight 1.52 LSB (bound 2) | `make test` (fdw_accuracy, unit_fdw_weight) |
 | Commits | 1,000 random commits under the load, every packet weighted and tagged by the epoch of its sequence, stale packets dropped and counted, none lost or repeated | 1,001 commits accepted, 1,001 epochs seen at the output, 1,001 stale drops counted, 26,819 of 26,819 packets exact (fdw_commits); 101 commits and 2,751 of 2,751 packets exact in make ci (fdw_commits_short) | `make release` (fdw_commits), `make test` (fdw_commits_short) |
-| Tests | every test passes | 32 top-level tests, the tables unit test (1,640,331 checks), the weight path unit test and the accuracy test pass, counted in the router's Tests row | `make test` |
+| Tests | every test passes | 34 top-level tests, the tables unit test (1,640,331 checks), the weight path unit test and the accuracy test pass, counted in the router's Tests row | `make test` |
 | Coverage | 90% of RTL lines and branches | 99.3% of lines (827 of 833) and 98.5% of branches (639 of 649), the generated quarter-wave table and the shared RAM wrapper excluded | `make coverage` (fdw-coverage) |
 | Mutants | 30 one-line faults, at most 2 waived | 31 rows: 28 killed, M51 proved equivalent by eqy, 2 waived (M42 and M43); M44 left the table because it does not build | `make mutants` |
 | Formal | proofs at a small build (16 map entries, 4 model entries, two-beat payloads) | 11 passed, 0 failed: epoch atomicity bounded to 21 cycles; order, framing, input stop and packet balance to 24; header bound (15 cycles at the shortened weight path), stop completion, tready, retirement, swap and copy-back bounds to 24; eight reach runs show their events inside the proved depths (Campobasso-PR Formal Proofs, section 9) | `make formal` |
@@ -351,7 +352,7 @@ issues.
 | Latency | a record within 2,048 cycles after the bin that makes its run's ending output due has closed, sweep idle and port ready | 1,056 cycles worst over 496 records, counted from the edge at which the reference model's output was first due (dd_latency) | `make test` |
 | Detection | pulses at matched S/N 12 found at their trial, width and time, and no record at threshold 8 in 100,000 outputs of noise, in the model | 384 of 384 pulses over trials 0 to 63 and widths 1 to 32 found at trial +-1, width level +-1 and peak within the width; 0 records in 100,000 outputs of noise; the RTL matches the model bit for bit in every top-level test (dd_detection) | `make test` |
 | Commits | 1,000 random commits under the load with THRESH at its minimum, each epoch applied exactly at its boundary, no packet lost or counted twice | 1,000 commit commands under the load, every record and counter equal to the reference model (dd_commits, 2,155,518 checks); a shorter form in make ci (dd_commits_short) | `make release` (dd_commits), `make test` (dd_commits_short) |
-| Tests | every test passes | 30 tests pass, counted in the router's Tests row: 27 top-level tests, the tables unit test (1,464,098 checks), the sweep and store unit test (54,222 checks) and the detection test | `make test` |
+| Tests | every test passes | 32 tests pass, counted in the router's Tests row: 29 top-level tests, the tables unit test (1,464,098 checks), the sweep and store unit test (54,222 checks) and the detection test | `make test` |
 | Coverage | 90% of RTL lines and branches | 97.6% of lines (1,777 of 1,820) and 95.9% of branches (1,270 of 1,324), checkers, testbenches and the shared RAM wrapper excluded, from every top-level test and the sweep's unit test | `make coverage` (dd-coverage) |
 | Mutants | 30 one-line faults, at most 2 waived | 30 rows (M63 to M92): 27 killed, M69 and M87 proved equivalent by eqy, M84 waived | `make mutants` |
 | Protocol model | clean | bin ring, sweep and commit model 8,246,177 states (185 s), clean; its counterexample, a packet looked up before a re-base that started the new time base with H unset, is fixed in the specification and tested (dd_rebase_commit) | `make model` |
@@ -461,3 +462,6 @@ by a probe or by reasoning, with its reason.
 14. A checker assertion of the bins (a_skip_floor_advances) failed once in dd_reset_traffic on an earlier version of the bins, at the first edge after a one-cycle reset with a commit armed. The property excludes the edge after a reset, so no history of it crosses a reset, and it did not fire in one- and two-cycle resets right after an armed commit (dd_reset_one_cycle). Its cause was not found.
 15. Five of the nine throughput runs of make release (dd_throughput_0_0, 0_1, 1_1, 1_2 and 2_3, 17 of the 37 layouts) were stopped before their end, so the full-length throughput target is measured on 20 layouts. The compare of a full-length throughput run takes 20 to 35 minutes in the reference model.
 16. The reference model counts every saturated or clipped value of a taken packet at its verdict, while a restart within C + 2 edges after the verdict ends the packet's normalization (Dedispersion Engine Interface Specification, section 8.5). No test aims a restart at that window with clipped values, so the model would report a false counter mismatch there.
+17. An unnamed read-latency assertion of the store checker fires at the first clock edge from some random start states (seeds 2, 4, 5 and 9 of any test), because the store has no reset and the checker's history starts random. make ci runs seed 1. The checker sees no reset in the store's scope.
+18. Legal packets in one bin cover the same channels or none (an entry's base is a multiple of C, and LAYOUT is locked while enabled), so the written bits of a packet's upper channels cannot be seen at the ports, and dd_duplicate_channels checks them only through duplicates of whole packets.
+19. The compare takes every record of a time base that a reset ends as lost, however early it was due, and checks STATUS.cleared, the irq line and eight of the fourteen interrupt causes only at the final dump or not at all.
