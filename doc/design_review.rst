@@ -167,8 +167,9 @@ and the protocol models named there run clean in ``make model``.
 2 Later findings
 ================
 
-The cases below were found after the review, by the protocol models and by
-reasoning about the RTL, and are listed with their fixes.
+The cases below were found after the review, by the protocol models, by
+reasoning about the RTL and by tests at the reset settings, and are listed
+with their fixes.
 
 .. list-table::
    :header-rows: 1
@@ -250,3 +251,20 @@ reasoning about the RTL, and are listed with their fixes.
        no_slot_meets_flush; cpr_stream_check assertions on the mark; stream
        proofs with the mark in the reference (formal/stream); make test:
        review_r5_stall
+   * - Stalled output holds every input at the reset admission bound
+     - Target 1's load with one output not ready for 50,000 cycles and every
+       register at its reset value. Once the output's streams held
+       OUTPUT_CAP slots, each of its packets held its input with tready low
+       for the whole admission bound of 1,024 cycles before it was dropped.
+       Each input met four such packets in every 864-cycle slice against
+       336 spare cycles, so the inputs fell thousands of cycles behind, and
+       packets of the healthy outputs could arrive after their positions
+       had expired.
+     - high
+     - A slot request whose stream or output is at its cap is refused in
+       that cycle, so only a request that finds no free slot waits within
+       ADMIT, and ADMIT below 64 cycles is out of range (sections 2, 3.2, 5,
+       7.4, 11 and 15).
+     - make test: corner_stall_reset, admission_full, corner_stall,
+       review_r5_stall; buffer unit test; free-list proofs (formal/buffer);
+       cpr_buffer_check and cpr_ingress_check assertions on the refusal
