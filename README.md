@@ -225,11 +225,11 @@ installed, and runs without it. The engines' reference models need NumPy, and
 .ci/run installs it when it is missing.
 
 The duration of .ci/run from clean clones with an empty HOME was measured as
-below. The budget is 25 minutes on 8 processors and 90 minutes on 2. Every
-run but the last shared the machine with other work, whose load is given.
-With the dedispersion engine in make ci, the 8-processor budget was met in
-runs 6 to 8 (24.3, 23.1 and 23.8 minutes), and the 2-processor budget is not
-shown to hold (known issues).
+below. The budget is 25 minutes on 8 processors and 90 minutes on 2. Runs 7
+and 9 had the machine to themselves, and the others shared it with other
+work, whose load is given. With the dedispersion engine in make ci, the
+8-processor budget was met in runs 6 to 9 (24.3, 23.1, 23.8 and 24.1
+minutes), and the 2-processor budget is not shown to hold (known issues).
 
 | Run | Design | Processors | Wall time | Result | Load beside it |
 |---|---|---|---|---|---|
@@ -241,6 +241,7 @@ shown to hold (known issues).
 | 6 | with the dedispersion engine and the proof limits of today | 8 | 24.3 minutes | exit 0: lint, elab, 107 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | run 5 beside it for its first 14 minutes |
 | 7 | with the dedispersion engine, before the slot refusal at a cap | 8 | 23.1 minutes | exit 0: every check of run 6 passed again | none, load average 1.2 at its start |
 | 8 | with the slot refusal at a cap and the router's and weighting engine's new tests, before the dedispersion engine's two new tests | 8 | 23.8 minutes | exit 0: lint, elab, 112 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | one simulation at a time beside it, load average 3 to 7 |
+| 9 | the committed design | 8 | 24.1 minutes | exit 0: lint, elab, 114 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | none, load average 1.4 at its start |
 
 ## Measured results
 
