@@ -241,7 +241,7 @@ minutes), and the 2-processor budget is not shown to hold (known issues).
 | 6 | with the dedispersion engine and the proof limits of today | 8 | 24.3 minutes | exit 0: lint, elab, 107 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | run 5 beside it for its first 14 minutes |
 | 7 | with the dedispersion engine, before the slot refusal at a cap | 8 | 23.1 minutes | exit 0: every check of run 6 passed again | none, load average 1.2 at its start |
 | 8 | with the slot refusal at a cap and the router's and weighting engine's new tests, before the dedispersion engine's two new tests | 8 | 23.8 minutes | exit 0: lint, elab, 112 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | one simulation at a time beside it, load average 3 to 7 |
-| 9 | the committed design | 8 | 24.1 minutes | exit 0: lint, elab, 114 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | none, load average 1.4 at its start |
+| 9 | the committed design | 8 | 24.1 minutes | exit 0: lint, elab, 114 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | none, load average 0.3 at its start |
 
 ## Measured results
 
