@@ -225,11 +225,11 @@ installed, and runs without it. The engines' reference models need NumPy, and
 .ci/run installs it when it is missing.
 
 The duration of .ci/run from clean clones with an empty HOME was measured as
-below. The budget is 25 minutes on 8 processors and 90 minutes on 2. Runs 7
-and 9 had the machine to themselves, and the others shared it with other
+below. The budget is 25 minutes on 8 processors and 90 minutes on 2. Runs 7,
+9 and 10 had the machine to themselves, and the others shared it with other
 work, whose load is given. With the dedispersion engine in make ci, the
 8-processor budget was met in runs 6 to 9 (24.3, 23.1, 23.8 and 24.1
-minutes), and the 2-processor budget is not shown to hold (known issues).
+minutes), and the 2-processor budget in run 10 (75.2 minutes).
 
 | Run | Design | Processors | Wall time | Result | Load beside it |
 |---|---|---|---|---|---|
@@ -242,6 +242,7 @@ minutes), and the 2-processor budget is not shown to hold (known issues).
 | 7 | with the dedispersion engine, before the slot refusal at a cap | 8 | 23.1 minutes | exit 0: every check of run 6 passed again | none, load average 1.2 at its start |
 | 8 | with the slot refusal at a cap and the router's and weighting engine's new tests, before the dedispersion engine's two new tests | 8 | 23.8 minutes | exit 0: lint, elab, 112 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | one simulation at a time beside it, load average 3 to 7 |
 | 9 | the committed design | 8 | 24.1 minutes | exit 0: lint, elab, 114 tests, 24 proofs and the known failure, the three coverage reports and 91 mutants passed | none, load average 0.3 at its start |
+| 10 | the committed design | 2 (taskset -c 0,1) | 75.2 minutes | exit 0: every check of run 9 passed again | none, the other processors idle |
 
 ## Measured results
 
@@ -387,8 +388,7 @@ by a probe or by reasoning, with its reason.
 
 ### make ci
 
-1. make ci is not shown to fit 90 minutes on 2 processors with the dedispersion engine in it. A run on 2 processors, beside runs on 8, was stopped after 59.7 minutes with 7 of 107 tests, 6 coverage builds and no mutant done, and the last run on 2 processors, before the engine joined, took 68.0 minutes. A simulation of the router or the weighting engine holds two job slots for its second thread, so on 2 processors one runs at a time.
-2. The run times of make ci were measured on a machine shared with other work, except run 7, and only runs 6 and 7 were made with the engine in make ci and finished, against the three runs on 8 processors and one on 2 that the measurement calls for. Both are within 2 minutes of the 25-minute budget.
+1. make ci was measured once on 2 processors with the dedispersion engine in it (run 10, 75.2 minutes), and on 8 processors twice on the committed design or the one before its last two tests (runs 8 and 9), against the three runs on 8 processors and one on 2 that the measurement calls for. The 8-processor runs are within 1.2 minutes of the 25-minute budget.
 
 ### Router
 
