@@ -110,11 +110,12 @@ describes.
        at its arm, while the bins and the sweep are still reading the old
        gains and slopes for that time base.
      - high
-     - A packet looked up before a restart and judged after it is counted
-       as disabled, whether it is in the ingress or in the verdict queue at
-       the restart, so H unset implies that the bins are not running
-       (section 5.2).
-     - cpr_dd_ring (make model), dd_rebase_commit
+     - A packet looked up before a restart whose verdict would fall at the
+       restart edge or later is counted as disabled, whether it is in the
+       ingress or in the verdict queue at the restart, so H unset implies
+       that the bins are not running (section 5.2).
+     - cpr_dd_ring (make model), dd_rebase_commit (packets in the ingress
+       only)
    * - DD8 Lagging source held the map swap
      - A commit arms at B = 2,004 and bin 2,003 closes by the window push.
        One source runs six bins behind the others with 1 KiB packets back to

@@ -253,19 +253,25 @@ of the table below, and the first that applies decides the class.
 9   taken             none of the above                            at the verdict
 ==  ================  ===========================================  ===================
 
-A disabled packet at its header is neither checked nor looked up. The lookup
-of every other packet whose header passes its checks is made at the header
-beat. A malformed packet is counted at the edge at which its fault is known:
-its tlast for a header fault, a truncated packet or partial tkeep, payload
-beat P - 1 for an oversized packet, and the stop for a stopped packet. A
-packet that passes classes 1 to 4 enters the verdict queue of the bins a
-fixed 6 cycles after its last beat and is judged there (section 8.1). Its
-verdict counts it.
+A disabled packet at its header is neither checked nor looked up. Every
+other packet whose header passes its checks is looked up (section 7.2). A
+malformed packet is counted at the edge at which its fault is known: its
+tlast for a header fault, a truncated packet or partial tkeep, payload beat
+P - 1 for an oversized packet, and the stop for a stopped packet.
 
-A packet whose lookup was made before a restart (section 8.5) and whose
-verdict would come after it is counted as disabled, whether it is still in
-the ingress or already in the verdict queue at the restart. So every packet
-that the bins judge after a restart was looked up in the new time base.
+A packet that passes classes 1 to 4 enters the verdict queue of the bins at
+the 6th edge after the edge that takes its last beat and, when the queue is
+empty, is judged at the 8th (section 8.1). This holds for every size, layout
+and fill flag. A packet that finds others in the queue is judged at least 2
+edges after the packet ahead of it, and its verdict edge is not otherwise
+specified. Its verdict counts it.
+
+A restart (section 8.5) at edge R ends the old time base. A packet whose
+header was taken at edge R - 2 or earlier was looked up in the old time
+base, and when its verdict would fall at edge R or later it is counted as
+disabled, whether it is still in the ingress or already in the verdict queue
+at the restart. A packet whose header was taken at edge R - 1 or later is
+looked up in the new time base.
 
 5.3 Stopped input
 -----------------
@@ -425,7 +431,8 @@ restart and commit command on one edge                 restart first, so H is un
 two releases of in-flight packets and a lookup on      all three counted at that edge
 one edge
 active read during a copy-back                         completes after wait states
-packet ahead of the window while a slot is cleared     the verdict waits for the skip point
+packet ahead of the window while a slot is cleared     the verdict is not delayed, and the clear
+                                                       of its slot waits for the skip point
                                                        (section 8.4)
 skip decided in a pass's last group                    the pass is aborted and hands over
                                                        nothing
@@ -536,10 +543,10 @@ The channels of a taken packet are normalized one per edge in the order
 ch = 0 to C - 1, channel ch at edge 4 + ch after the verdict. A restart at
 one of the C + 2 edges after the verdict therefore ends the packet's
 normalization. The channels normalized at the restart edge or before it are
-counted as usual. Every later channel finds its primed bit clear, so its x
-is not clipped, and it is counted as saturated only when its power was
-saturated. The restart discards the packet's bin and every mean, so nothing
-else differs.
+counted as usual. Every later channel finds its primed bit clear and leaves
+it clear, so its x is not clipped, and it is counted as saturated only when
+its power was saturated. The restart discards the packet's bin and every
+mean, so nothing else differs.
 
 9 Dedispersion
 ==============
@@ -987,9 +994,9 @@ The model found one fault in the plan. A packet that was looked up before a
 re-base and judged after it set the origin of the new time base while H was
 still unset, so a commit command then found H unset and swapped both copies
 at once while the sweep was in a pass that read the old slopes. A packet
-looked up before a restart is now counted as disabled when its verdict would
-come after it (section 5.2), so the bins run only once a lookup of the new
-time base has set H.
+looked up in the old time base is now counted as disabled when its verdict
+would fall at the restart edge or later (section 5.2), so the bins run only
+once a lookup of the new time base has set H.
 
 The following was settled while writing the model:
 

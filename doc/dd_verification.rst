@@ -105,9 +105,11 @@ while the engine is disabled is disabled. Otherwise its checks use the RUN
 value in force, and a header that passes is looked up at the edge it was
 taken, with the steps of section 7.2, including step 5. The class of a
 packet that passes the ingress is decided by its verdict, which the model
-makes at its hand-over edge, six edges after the last beat, without the wait
-in the verdict queue. A packet looked up before a restart is disabled at its
-verdict (section 5.2).
+makes at its hand-over edge, six edges after the last beat. The engine
+judges it at the 8th edge after the last beat when the verdict queue is
+empty, and later when it is not (section 5.2), so the model's verdicts come
+two edges early. A packet looked up before a restart that comes before its
+verdict in the model is disabled.
 
 The verdict follows section 8.1 in order. The model keeps the open bins,
 closes bins by EXPECT and by the window push, counts missing packets,
@@ -128,7 +130,7 @@ Time                              Window
 ================================  ==============================================================
 lookup of a header                its effect on H within 4 edges of the header (LOOKUP_SLACK)
 verdict of a packet               its hand-over edge to 64 edges later (VERDICT_SLACK), for
-                                  the verdict queue and a wait for a skip
+                                  the two edges to the verdict and the verdict queue
 counter and cause events          the event's window plus 4 edges (EVENT_SLACK)
 saturated values                  the verdict window plus 16 edges
 map swap                          the verdict that meets its conditions plus VERDICT_SLACK
@@ -240,9 +242,10 @@ dd_commit_phases       commits before the first packet, ahead of H, late,    7.3
                        refused while busy, across a re-base and a
                        disable, commit and re-base in one write, reads of
                        both copies and of a mean (DD3, DD9, DD11)
-dd_rebase_commit       re-bases with packets in the verdict queue, each      5.2, 7.4, 7.5 (DD7)
-                       followed at once by a commit while H is unset, in
-                       one write or two, new gains and slopes in the shadow
+dd_rebase_commit       re-bases 4 or 5 edges after a last beat, with the     5.2, 7.4, 7.5 (DD7)
+                       packet still in the ingress, each followed at once
+                       by a commit while H is unset, in one write or two,
+                       new gains and slopes in the shadow
 dd_latency             bins one at a time with the sweep idle, THRESH 0,     10.2, 14
                        RUN_MAX 4
 dd_random_1 to 3       random phases of size, layout, KLIM, THRESH,          all
@@ -268,12 +271,13 @@ dd_thresh_min          THRESH at its minimum with RUN_MAX 1 and scales       10.
 dd_reset_traffic       reset in mid-packet and during an armed commit, APB   13
                        accesses and commands in the first cycle after it
 dd_reset_one_cycle     rst_n low for one edge in mid-packet with a commit    13, 7.4, 9.3
-                       armed, on the edge after the verdict that closes bin
-                       B - 1, during bin closes with records waiting,
-                       during a pass, during the clear with a table write
-                       waiting, at each of nine edges after a verdict
-                       while outputs are skipped, and up to four edges
-                       after the jump that passes closed bins over, each
+                       armed, one edge before the verdict that would close
+                       bin B - 1, one edge after a bin's close with records
+                       waiting, during a pass, during the clear with a
+                       table write waiting, at each edge from two before
+                       to six after a verdict while outputs are skipped,
+                       and from two edges before to two after the verdict
+                       of the jump that passes closed bins over, each
                        followed by an APB read and a packet in the first
                        cycle, a command that waits for the clear, and
                        traffic with records
@@ -461,14 +465,23 @@ The following is not checked:
 - The figures of section 14 other than tready, as section 4 states.
 - The normalization cut by a restart. The model counts every saturated or
   clipped value of a taken packet at its verdict, while the engine does not
-  clip the channels that a restart in the C + 2 edges after the verdict
-  leaves unnormalized (Campobasso-PR Dedispersion Engine Interface
-  Specification, section 8.5). A clipped value cut in this way would be
-  reported as a counter mismatch.
-- The verdict edge. The model judges every packet at its hand-over edge and
-  ignores the wait in the verdict queue, and the counters allow 64 edges for
-  it. A verdict queue that delays packets by more than that, or reorders
-  them, is found only through the records and the counters.
+  clip the channels that a restart in the C + 2 edges after the verdict (the
+  9th to the (C + 10)th after the last beat when the queue is empty) leaves
+  unnormalized (Campobasso-PR Dedispersion Engine Interface Specification,
+  section 8.5). A clipped value cut in this way would be reported as a
+  counter mismatch that no order of the racing events removes.
+- The verdict edge. The model judges every packet two edges early and
+  ignores the verdict queue (section 2.2), and the counters allow 64 edges
+  for it. A restart at the 7th or 8th edge after a last beat is explained
+  only by the search of racing orders. A verdict queue that delays packets
+  by more than 64 edges, or reorders them, is found only through the records
+  and the counters. No test checks the verdict edge exactly.
+- A restart that meets a packet in the bins. No test places a re-base or a
+  falling enable at the 6th to the 8th edge after a last beat, where the packet
+  waits in the verdict queue, so the bins' counting of those packets as
+  disabled at a restart is not reached by the top-level tests. The re-bases
+  of dd_rebase_commit come 4 or 5 edges after a last beat, where the ingress
+  counts the packet as disabled.
 - Registers while packets are moving. HIGHEST, BOUNDARY, NEWEST, EXPECT, the
   staging words and STATUS are checked only after 200 quiet cycles, STATUS.busy,
   armed and cleared and NEXT_OUTPUT only at the final dump, and the sweep

@@ -158,7 +158,7 @@ def run_model(packets, log, results, ready_always_on, ordering=None):
     for cycle, _, kind, item in build_events(packets, log, moved):
         if kind in ("header", "end"):
             last_packet_event = max(last_packet_event, cycle)
-        # Verdicts are at the hand-over edge, the queue ahead ignored
+        # Verdicts at the hand-over edge, two edges early, the queue ignored
         while pending and pending[0][0] <= cycle and not (pending[0][0] == cycle and kind == "apb"):
             edge, packet, lookup = pending.pop(0)
             engine.verdict(edge, packet, lookup)

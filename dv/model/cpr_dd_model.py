@@ -25,7 +25,7 @@ ENGINE_ID = 0x44440100
 # Cycles by which an event may follow the edge that the log gives for it
 LOOKUP_SLACK = 4        # header taken to the lookup's effect on H
 HANDOVER = 6            # last beat to the packet's entry into the verdict queue
-VERDICT_SLACK = 64      # queue entry to the verdict, verdict queue and skip wait
+VERDICT_SLACK = 64      # queue entry to the verdict, two edges and the verdict queue
 EVENT_SLACK = 4         # event to its counter or cause
 COPY_SLACK = 16
 
@@ -386,8 +386,9 @@ class Engine:
     # Bins
     # -------------------------------------------------------------------------
     def verdict(self, cycle, packet, lookup):
-        """Verdict of a packet that passed the ingress, at edge cycle (the
-        cycle after its last beat, the queue ahead of it ignored)."""
+        """Verdict of a packet that passed the ingress, at edge cycle, its
+        entry into the verdict queue. The engine judges it two edges later
+        when the queue is empty, and the queue is ignored."""
         fate = self.fates[packet.index]
         lo, hi = cycle, cycle + VERDICT_SLACK
         _, base, copy, generation = lookup

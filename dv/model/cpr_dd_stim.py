@@ -859,13 +859,13 @@ def test_commit_phases(stim):
 
 
 def test_rebase_commit(stim):
-    """A re-base while packets wait in the verdict queue, then at once a
-    commit while H is unset, which swaps at once. The packets looked up
-    before the re-base are counted disabled, and every output reads one
-    copy of the slopes."""
+    """A re-base 4 or 5 cycles after a last beat, with the packet still in
+    the ingress, then at once a commit while H is unset, which swaps at
+    once. The packets looked up before the re-base are counted disabled,
+    and every output reads one copy of the slopes."""
     ready = start(stim, entries=8, klim=6, size=0, inputs_log2=0, channels_log2=1)
     stim.pace(0, "full")
-    stim.comment(RACE_MARK + " re-base with packets in the verdict queue")
+    stim.comment(RACE_MARK + " re-base with a packet in the ingress")
     cycles = packet_cycles(0)
     seq = 0x3000
     time = run_bins(stim, ready, seq, 10, pulse_every=3)
@@ -877,7 +877,7 @@ def test_rebase_commit(stim):
         stim.write(COMMIT_SEQ, seq + 1000 * round_)
         time = stim.apb_time + SETTLE
         end = run_bins(stim, time, seq, 6, pulse_every=2)
-        # A few cycles after a last beat, so that packets are in the queue.
+        # A few cycles after a last beat, with the packet in the ingress.
         # Both in one write in the middle of the traffic, or two writes after
         # its end, the input quiet until the commit so that H stays unset.
         if round_ < 2:
@@ -1024,8 +1024,8 @@ def short_reset(stim, at, seq, enable=True, polls=()):
 
 
 def test_reset_one_cycle(stim):
-    """One-cycle resets in traffic: with a commit armed in mid-packet, on
-    the close of the bin before a commit's boundary, during bin closes with
+    """One-cycle resets in traffic: with a commit armed in mid-packet, one
+    edge before the close of the bin before a commit's boundary, during bin closes with
     the sweep busy, during a pass with the input idle, during the clear
     after reset with a table write waiting, while outputs are skipped, and
     as closed bins are passed over."""
@@ -1046,7 +1046,7 @@ def test_reset_one_cycle(stim):
     time = short_reset(stim, more[1] + 12, 0x40)
     stim.ready(time, "random:50:11")
 
-    # Reset on the edge after the close of bin B - 1, which swaps the maps
+    # Reset one edge before the verdict that closes bin B - 1 and swaps the maps
     ready = start(stim, entries=4, klim=8, time=time)
     stim.ready(ready, "on")
     seq = 0x500
@@ -1055,7 +1055,7 @@ def test_reset_one_cycle(stim):
     rewrite_tables(stim, 2, time=time + SETTLE)
     stim.commit(seq + 2)
     time, headers = bins_with_times(stim, stim.apb_time + SETTLE, seq, 2)
-    stim.comment("one-cycle reset on the edge after the verdict that closes bin B - 1")
+    stim.comment("one-cycle reset one edge before the verdict that closes bin B - 1")
     time = short_reset(stim, headers[-1] + last_beat + HANDOVER + 1, 0x50)
 
     # Bins closing while the sweep is busy and records wait
@@ -1063,7 +1063,7 @@ def test_reset_one_cycle(stim):
     stim.ready(ready, "random:30:5")
     seq = 0x600
     time, headers = bins_with_times(stim, ready, seq, 10)
-    stim.comment("one-cycle reset three edges after the verdict that closes the tenth bin")
+    stim.comment("one-cycle reset one edge after the verdict that closes the tenth bin")
     time = short_reset(stim, headers[-1] + last_beat + HANDOVER + 3, 0x60)
 
     # A pass in progress with the input idle and candidate tready in spells
@@ -1071,7 +1071,7 @@ def test_reset_one_cycle(stim):
     stim.ready(ready, "spells:50:40:3")
     seq = 0x700
     time, headers = bins_with_times(stim, ready, seq, 8)
-    stim.comment("one-cycle reset during a pass, 300 cycles after the last verdict")
+    stim.comment("one-cycle reset during a pass, 300 cycles after the last hand-over")
     reset_at = headers[-1] + last_beat + HANDOVER + 300
     time = short_reset(stim, reset_at, 0x70, enable=False)
     stim.ready(reset_at + 1, "on")
@@ -1084,8 +1084,8 @@ def test_reset_one_cycle(stim):
     time = short_reset(stim, reset_at + 400, 0x80, polls=range(500, 1100, 50))
 
     # Outputs skipped under overload with a commit armed, the reset at each
-    # edge of a bin's verdict and the skip that follows it, and the boundary
-    # far ahead or where the skips reach it
+    # edge from two before a bin's verdict to six after it, across the skip
+    # that follows it, and the boundary far ahead or where the skips reach it
     for offset in range(9):
         ahead = 2000 if offset % 2 else 186 + offset
         time = overload_reset(stim, time, offset, ahead, 0x90 + 4 * offset)
@@ -1104,7 +1104,8 @@ def test_reset_one_cycle(stim):
 def overload_reset(stim, time, offset, ahead, seq_after):
     """700 bins of one 256-byte packet each, faster than the sweep, a commit
     armed ahead bins past the first, and a one-cycle reset offset edges
-    after the verdict of the last packet."""
+    after the last packet's hand-over, which comes two edges before its
+    verdict."""
     ready = start(stim, entries=1, size=0, inputs_log2=0, channels_log2=1, klim=16, time=time)
     seq = 0x1000 + 0x1000 * offset
     time = run_bins(stim, ready, seq, 8)
@@ -1116,7 +1117,7 @@ def overload_reset(stim, time, offset, ahead, seq_after):
     stim.read(COUNTER + 4 * 13)
     stim.read(NEXT_OUTPUT)
     stim.read(STATUS)
-    stim.comment(f"one-cycle reset {offset} edges after a verdict while outputs are skipped")
+    stim.comment(f"one-cycle reset {offset} edges after a hand-over while outputs are skipped")
     return short_reset(stim, headers[-1] + packet_cycles(0) - 1 + HANDOVER + offset,
                        seq_after)
 
@@ -1124,8 +1125,9 @@ def overload_reset(stim, time, offset, ahead, seq_after):
 def jump_reset(stim, time, offset, seq_after):
     """Two jumps with 256-byte packets back to back, the second while empty
     bins of the first still wait for their slot clear, a commit armed past
-    both, and a one-cycle reset offset edges after the verdict of the
-    packet that passes the closed bins over."""
+    both, and a one-cycle reset offset edges after the hand-over of the
+    packet that passes the closed bins over, which comes two edges before
+    its verdict."""
     ready = start(stim, entries=1, size=0, inputs_log2=0, channels_log2=1, klim=6,
                   jump=0x400, time=time)
     seq = 0x8000 + 0x1000 * offset
@@ -1138,7 +1140,7 @@ def jump_reset(stim, time, offset, seq_after):
     time = run_bins(stim, time, seq, 2)
     seq += 1 + 450
     time, headers = bins_with_times(stim, time, seq, 1)
-    stim.comment(f"one-cycle reset {offset} edges after the verdict of a jump")
+    stim.comment(f"one-cycle reset {offset} edges after the hand-over of a jump")
     return short_reset(stim, headers[-1] + packet_cycles(0) - 1 + HANDOVER + offset, seq_after)
 
 

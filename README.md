@@ -357,7 +357,7 @@ issues.
 | Tests | every test passes | 32 tests pass, counted in the router's Tests row: 29 top-level tests, the tables unit test (1,464,098 checks), the sweep and store unit test (54,222 checks) and the detection test | `make test` |
 | Coverage | 90% of RTL lines and branches | 97.6% of lines (1,777 of 1,820) and 95.9% of branches (1,270 of 1,324), checkers, testbenches and the shared RAM wrapper excluded, from every top-level test and the sweep's unit test | `make coverage` (dd-coverage) |
 | Mutants | 30 one-line faults, at most 2 waived | 30 rows (M63 to M92): 27 killed, M69 and M87 proved equivalent by eqy, M84 waived | `make mutants` |
-| Protocol model | clean | bin ring, sweep and commit model 8,246,177 states (185 s), clean; its counterexample, a packet looked up before a re-base that started the new time base with H unset, is fixed in the specification and tested (dd_rebase_commit) | `make model` |
+| Protocol model | clean | bin ring, sweep and commit model 8,246,177 states (185 s), clean; its counterexample, a packet looked up before a re-base that started the new time base with H unset, is fixed in the specification and tested only with the packet still in the ingress (dd_rebase_commit) | `make model` |
 | Clock, synthesis | 64 MHz at the slow corner | met by the synthesis estimate, 0.20 ns slack at 15.625 ns | `make synth-dd` |
 | Size, synthesis | | 211,443 cells, 37,805 registers (34,062 of them behind 4,323 clock gates), 12.86 mm2 including 45 SRAM macros (32 x 1P_4096x16, 2 x 1P_1024x16, 2 x 1P_256x32, 9 x 1P_256x64) | `make synth-dd` |
 
@@ -462,7 +462,11 @@ by a probe or by reasoning, with its reason.
 13. The Murphi model is cut down to fit five minutes (Dedispersion Engine Interface Specification, section 15.3): one packet a bin, a ring of 4 slots, 2 open bins, KLIM of 1, 7 headers and 2 commits a run, and no values, search or copy-back.
 14. A checker assertion of the bins (a_skip_floor_advances) failed once in dd_reset_traffic on an earlier version of the bins, at the first edge after a one-cycle reset with a commit armed. The property excludes the edge after a reset, so no history of it crosses a reset, and it did not fire in one- and two-cycle resets right after an armed commit (dd_reset_one_cycle). Its cause was not found.
 15. Five of the nine throughput runs of make release (dd_throughput_0_0, 0_1, 1_1, 1_2 and 2_3, 17 of the 37 layouts) were stopped before their end, so the full-length throughput target is measured on 20 layouts. The compare of a full-length throughput run takes 20 to 35 minutes in the reference model.
-16. The reference model counts every saturated or clipped value of a taken packet at its verdict, while a restart within C + 2 edges after the verdict ends the packet's normalization (Dedispersion Engine Interface Specification, section 8.5). No test aims a restart at that window with clipped values, so the model would report a false counter mismatch there.
+16. The reference model judges a packet when it enters the verdict queue, 6 edges after its last beat, and counts every saturated or clipped value of a taken packet at that edge. The engine judges it at the 8th edge when the queue is empty, and a restart at one of the C + 2 edges after the verdict, the 9th to the (C + 10)th after the last beat, ends the packet's normalization (Dedispersion Engine Interface Specification, sections 5.2 and 8.5). No test aims a restart at that window with clipped values, and the model would report a false mismatch of the saturated counter there that no order of the racing events removes.
 17. An unnamed read-latency assertion of the store checker fires at the first clock edge from some random start states (seeds 2, 4, 5 and 9 of any test), because the store has no reset and the checker's history starts random. make ci runs seed 1. The checker sees no reset in the store's scope.
 18. Legal packets in one bin cover the same channels or none (an entry's base is a multiple of C, and LAYOUT is locked while enabled), so the written bits of a packet's upper channels cannot be seen at the ports, and dd_duplicate_channels checks them only through duplicates of whole packets.
 19. The compare takes every record of a time base that a reset ends as lost, however early it was due, and checks STATUS.cleared, the irq line and eight of the fourteen interrupt causes only at the final dump or not at all.
+20. Because the model judges two edges early, a restart at the 7th or 8th edge after a last beat is explained only by the compare's search of racing orders, which a stimulus without the race mark does not start. The search accepts a verdict up to 64 edges after the hand-over, so no test checks the verdict edge exactly. A verdict that the engine holds more than 64 edges past its hand-over, and that a restart then overtakes, would be reported as a false mismatch.
+21. No test places a re-base or a falling enable at the 6th to the 8th edge after a last beat, where the packet waits in the bins, so the bins' counting of those packets as disabled at a restart is not reached by the top-level tests. The re-bases of dd_rebase_commit come 4 or 5 edges after a last beat, where the ingress counts the packet as disabled.
+22. The one-cycle resets of dd_reset_one_cycle that follow traffic are placed from the hand-over edge, 6 edges after a last beat. The reset meant for the edge after the verdict that closes bin B - 1 falls on the edge before that verdict, so the packet is forgotten and bin B - 1 does not close, and no test resets the engine just after a close that swaps the maps. The offsets 0 to 8 and 0 to 4 run from two edges before a verdict to six and two edges after it.
+23. The verdict at the 8th edge after the last beat of a packet that finds the queue empty (Dedispersion Engine Interface Specification, section 5.2) also needs the normalizer idle and one of the bins' four write entries free. The normalizer is idle because packets come at least P + 1 edges apart and C is at most P / 4. That an entry is free is argued from that spacing, the store writes of a packet and the skip floor claimed at its verdict, for which a slot clear waits, and is neither proved, asserted nor checked by a test.
