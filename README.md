@@ -470,3 +470,4 @@ by a probe or by reasoning, with its reason.
 21. No test places a re-base or a falling enable at the 6th to the 8th edge after a last beat, where the packet waits in the bins, so the bins' counting of those packets as disabled at a restart is not reached by the top-level tests. The re-bases of dd_rebase_commit come 4 or 5 edges after a last beat, where the ingress counts the packet as disabled.
 22. The one-cycle resets of dd_reset_one_cycle that follow traffic are placed from the hand-over edge, 6 edges after a last beat. The reset meant for the edge after the verdict that closes bin B - 1 falls on the edge before that verdict, so the packet is forgotten and bin B - 1 does not close, and no test resets the engine just after a close that swaps the maps. The offsets 0 to 8 and 0 to 4 run from two edges before a verdict to six and two edges after it.
 23. The verdict at the 8th edge after the last beat of a packet that finds the queue empty (Dedispersion Engine Interface Specification, section 5.2) also needs the normalizer idle and one of the bins' four write entries free. The normalizer is idle because packets come at least P + 1 edges apart and C is at most P / 4. That an entry is free is argued from that spacing, the store writes of a packet and the skip floor claimed at its verdict, for which a slot clear waits, and is neither proved, asserted nor checked by a test.
+24. The model looks up a header at the edge that takes it, while the engine looks up at the 2nd edge after it, so a re-base at the header edge or the edge after it leaves the packet in the new time base (Dedispersion Engine Interface Specification, section 5.2). The compare expects that packet disabled, even in a stimulus marked as racing, and no test places a re-base there.
