@@ -136,12 +136,12 @@ fails. A response whose counted flag is low (section 3.2) is never released.
 Releases are registered and reach the tables one edge later.
 
 A packet whose lookup request was made before a restart, or on its edge, is
-stale. A stale packet that ends after the restart is counted as disabled at
+stale. A stale packet that ends at or after the restart is judged disabled at
 its end instead of going on to the bins, and its count is released. A good
 packet that ended before the restart but is not yet handed over is dropped at
-its hand-over, counted as disabled and released. That disabled count can
-fall on the edge of a one-beat disabled packet, and is then carried to the
-next cycle.
+its hand-over, counted as disabled and released. That disabled count can fall
+on the edge of a one-beat disabled packet, and is then carried to the next
+cycle.
 
 2.2 Framing and classes
 -----------------------
@@ -156,8 +156,8 @@ HEADER   the next beat is a header, a header with tlast ends the packet at
 PAYLOAD  payload beat b, tlast or b = P - 1 ends the packet, no tlast on
          b = P - 1 starts DISCARD (TAIL when the packet is disabled), a stop
          starts DISCARD
-TAIL     beats up to tlast are taken, and the disabled packet is counted at
-         its tlast
+TAIL     beats up to tlast are taken, and the disabled packet ends at its
+         tlast
 DISCARD  beats up to tlast are taken and not counted
 =======  ====================================================================
 
@@ -172,7 +172,8 @@ INPUT_STOP, with INPUT_STOP not zero, so a limit lowered below the count
 already waited stops the packet at its next waiting cycle.
 
 The events packet in, disabled, malformed, sequence error and unmapped are
-registered and reach the counters one edge after the beat that decides them.
+registered and reach the counters and causes one edge after the edge that
+decides them, and a carried disabled count one edge later still.
 
 2.3 Power pipeline and hand-over
 --------------------------------
@@ -390,12 +391,13 @@ over the eight bins tc + 1 to tc + 8, so the window moves by any distance in
 one verdict. Open bin t sits in entry t mod 4 of the count and written-bit
 registers, so a close clears one entry and nothing moves.
 
-A push of more than eight bins closes bins that were never open. Their
-missing packets are EXPECT each, split at B while the map swap is pending,
-and are formed by one 32 x 11 multiplier in the two cycles after the
-verdict. Missing counts leave saturated to 32 bits. A restart clears the
-window and the counts and raises the discarded bins event with the number of
-open bins that held a packet.
+A push of more than eight bins closes bins that were never open. Their missing
+packets are EXPECT each, split at B while the map swap is pending, and are
+formed by one 32 x 11 multiplier in two phases after a registered request, so
+they reach the missing counter three edges after those of the open bins.
+Missing counts leave saturated to 32 bits. A restart clears the window and the
+counts and raises the discarded bins event with the number of open bins that
+held a packet.
 
 4.2 Normalization
 -----------------
@@ -676,10 +678,13 @@ clear. CONTROL.enable falling raises restart for one cycle.
 
 The twenty counters are kept in cpr_dd_ctrl_counters. Each adds the event
 count of its cycle, saturates at 2^32 - 1 and loads only with an event or a
-clear, and a clear wins over an event of the same cycle. The disabled
-counter adds the ingress's and the bins' disabled events, which may come in
-one cycle. Causes are sticky, a cause set in the cycle of its W1C stays set,
-and irq is registered from the next causes and enables and gated by rst_n.
+clear, and a clear wins over an event of the same cycle. The disabled counter
+adds the ingress's and the bins' disabled events, which may come in one cycle.
+Events of the ingress, the bins and the sweep are registered and reach the
+counters and causes one edge or more after the event. The tables and the
+report drive their events in the cycle before the event's edge, where they are
+counted. Causes are sticky. A cause set in the cycle of its W1C stays set, and
+irq is registered from the next causes and enables and gated by rst_n.
 
 8 Memories
 ==========

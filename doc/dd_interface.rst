@@ -152,7 +152,9 @@ pslverr   out        1      access refused
 
 Register accesses complete without wait states. Table operations, and
 commands and table operations before the clear after reset has finished,
-take wait states (section 12.3).
+take wait states (section 12.3). A write changes its register at the edge at
+which it completes, and a read returns the registers as they stood before
+that edge.
 
 3.5 Interrupt
 -------------
@@ -254,17 +256,19 @@ of the table below, and the first that applies decides the class.
 ==  ================  ===========================================  ===================
 
 A disabled packet at its header is neither checked nor looked up. Every
-other packet whose header passes its checks is looked up (section 7.2). A
-malformed packet is counted at the edge at which its fault is known: its
-tlast for a header fault, a truncated packet or partial tkeep, payload beat
-P - 1 for an oversized packet, and the stop for a stopped packet.
+other packet whose header passes its checks is looked up (section 7.2). The
+class of a malformed packet is decided at the edge that ends it. That is
+payload beat P - 1 for an oversized packet, even when its header or a
+payload tkeep bit was already at fault, the stop for a stopped packet, and
+its tlast for any other malformed packet. Section 11.1 gives the edge at
+which each class is counted.
 
 A packet that passes classes 1 to 4 enters the verdict queue of the bins at
 the 6th edge after the edge that takes its last beat and, when the queue is
 empty, is judged at the 8th (section 8.1). This holds for every size, layout
 and fill flag. A packet that finds others in the queue is judged at least 2
 edges after the packet ahead of it, and its verdict edge is not otherwise
-specified. Its verdict counts it.
+specified. Its verdict decides its class.
 
 A restart (section 8.5) at edge R ends the old time base. A packet whose
 header was taken at edge R - 2 or earlier was looked up in the old time
@@ -413,7 +417,8 @@ closed.
 --------------------------------
 
 The table below gives the outcome where requests meet on one resource or
-edge.
+edge. A count or a cause in the table falls at the edge that section 11.1
+gives.
 
 =====================================================  =========================================
 Case                                                   Outcome
@@ -421,23 +426,22 @@ Case                                                   Outcome
 commit command and lookup on one edge                  lookup first, the arm sees its H
 commit command within 4 cycles after a header          either order: the header is looked up
                                                        by the fourth edge after it is taken
-table write or shadow read while a commit is           pslverr, nothing written
-in progress
+table write or shadow read during a commit             pslverr, nothing written
 commit command while a commit is in progress           refused
 restart on the edge of a swap                          that swap taken, the other pending swap
                                                        taken early
 restart and commit command on one edge                 restart first, so H is unset and the
                                                        commit swaps at once
-two releases of in-flight packets and a lookup on      all three counted at that edge
-one edge
+two in-flight releases and a lookup on one edge        all three taken into the in-flight count
+                                                       at that edge
 active read during a copy-back                         completes after wait states
 packet ahead of the window while a slot is cleared     the verdict is not delayed, and the clear
                                                        of its slot waits for the skip point
                                                        (section 8.4)
 skip decided in a pass's last group                    the pass is aborted and hands over
                                                        nothing
-event and W1C of its cause in one cycle                cause stays set
-event and clear of its counter in one cycle            counter reads 0, the event is lost
+count and clear of its counter on one edge             counter reads 0, the count is lost
+cause set and W1C of it on one edge                    cause stays set
 THRESH, RUN_MAX or SCALE write during a search         applies from the next pass or event
 =====================================================  =========================================
 
@@ -724,8 +728,48 @@ i   Counter             Counts
 19  discarded outputs   outputs discarded at a restart (section 9.3)
 ==  ==================  =======================================================
 
-Once every packet has been judged, packets in equals the sum of counters 1
-to 8.
+A counter and its cause change at the same edge, which the table below gives
+for each. Most change at the edge after their event, and for a packet the
+event is the edge at which section 5.2 decides its class.
+
+================================================  ============================================
+Counters and causes                               Change at
+================================================  ============================================
+packets in                                        the edge after the header
+malformed, unmapped, sequence error               the edge after the edge that decides the
+                                                  class (section 5.2)
+disabled at the header                            the edge after the edge that decides the
+                                                  class (section 5.2)
+taken, fill, late, duplicate                      the edge after the verdict
+disabled at the verdict                           the edge after the verdict
+disabled by a restart at or before the last beat  the edge after the last beat
+disabled by a restart 1 to 5 edges after it       the 6th edge after the last beat
+disabled by a later restart                       the edge after the verdict, which a restart
+                                                  on the verdict edge delays by one edge
+missing, bins open at the push                    the edge after the verdict
+missing, bins never open                          the 4th edge after the verdict
+saturated                                         the 3rd edge after the channel is
+                                                  normalized (section 8.5)
+clamped                                           the edge after NEXT_OUTPUT steps past the
+                                                  finished output
+skipped                                           the edge after NEXT_OUTPUT moves to the
+                                                  skip floor
+records, record drops                             the edge at which the record enters the
+                                                  FIFO, or would enter it when it is full
+refused, late commits                             the edge at which the COMMAND write
+                                                  completes
+early commits                                     the restart edge
+discarded bins, discarded outputs                 the edge after the restart
+commit done cause                                 the edge at which STATUS.busy clears
+                                                  (section 7.4)
+================================================  ============================================
+
+The restart rows apply to the packets that section 5.2 makes disabled at a
+restart. When two disabled counts of the input fall on one edge, one of them
+is added at the next edge, and a disabled count at the verdict is added at
+its own edge. A record that enters an empty FIFO raises m_axis_tvalid at the
+edge of its count. Once every packet has been counted, packets in equals the
+sum of counters 1 to 8.
 
 11.2 Interrupt
 --------------
@@ -890,7 +934,10 @@ Bit  Command     Action
 ===  ==========  =============================================================
 
 A refused commit makes the write complete with pslverr, and the re-base and
-clear bits of the same write still take effect.
+clear bits of the same write still take effect. The clear removes the
+refused, late commit and early commit counts of the same write, which fall at
+its edge, and not the discarded bins and outputs of its re-base, which fall
+at the next (section 11.1).
 
 13 Reset
 ========

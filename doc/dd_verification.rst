@@ -487,8 +487,17 @@ The following is not checked:
   armed and cleared and NEXT_OUTPUT only at the final dump, and the sweep
   counters only at the dump, as ranges.
 - The exact edge of a swap, of the end of a commit, and of counter events at
-  the ports. Only the windows of section 2.3 are used. The tables unit test
-  checks the swap edges at the unit's ports.
+  the ports. Only the windows of section 2.3 are used, and they accept a
+  count or cause at its event edge as well as at the edges of the
+  Campobasso-PR Dedispersion Engine Interface Specification, section 11.1.
+  No test places a read, a counter clear or a W1C where those edges decide
+  the outcome. The tables unit test checks the swap edges at the unit's
+  ports.
+- The disabled count of a packet looked up in the old time base that ends at
+  or after a restart. The engine counts it at the edge after its last beat,
+  and the model at its hand-over, so a read of the disabled counter 2 to 5
+  edges after that last beat, or a clear of it 1 to 5 edges after it, would
+  be reported as a false mismatch. No test reads or clears it there.
 - Races inside the windows of section 2.4, which the stimulus keeps rare.
   The order of the log is accepted when it explains every other check.
 - Skips caused by the sweep's lag, outside minimum mode, and the absence of

@@ -361,7 +361,10 @@ module cpr_dd_bins
   // ---------------------------------------------------------------------------
   // A push's never-opened bins count EXPECT each, split at the boundary while
   // a commit is armed. One 32 x 11 multiplier takes the two parts in turn.
-  // Pushes come at least two cycles apart, as verdicts do.
+  // A push two cycles after another restarts it before the first push's
+  // second part is added, and the first push's count is lost. Verdicts come
+  // that close only after a fill, with a packet already waiting in the
+  // verdict queue.
   logic                               gap_request_q;
   seq_t                               gap_length_q;
   logic signed [        SEQ_BITS-1:0] gap_from_boundary_q;
