@@ -470,7 +470,7 @@ by a probe or by reasoning, with its reason.
 21. No test places a re-base or a falling enable at the 6th to the 8th edge after a last beat, where the packet waits in the bins, so the bins' counting of those packets as disabled at a restart is not reached by the top-level tests. The re-bases of dd_rebase_commit come 4 or 5 edges after a last beat, where the ingress counts the packet as disabled.
 22. The one-cycle resets of dd_reset_one_cycle that follow traffic are placed from the hand-over edge, 6 edges after a last beat. The reset meant for the edge after the verdict that closes bin B - 1 falls on the edge before that verdict, so the packet is forgotten and bin B - 1 does not close, and no test resets the engine just after a close that swaps the maps. The offsets 0 to 8 and 0 to 4 run from two edges before a verdict to six and two edges after it.
 23. The verdict at the 8th edge after the last beat of a packet that finds the queue empty (Dedispersion Engine Interface Specification, section 5.2) also needs the normalizer idle and one of the bins' four write entries free. The normalizer is idle because packets come at least P + 1 edges apart and C is at most P / 4. That an entry is free is argued from that spacing, the store writes of a packet and the skip floor claimed at its verdict, for which a slot clear waits, and is neither proved, asserted nor checked by a test.
-24. The model looks up a header at the edge that takes it, while the engine looks up at the 2nd edge after it, so a re-base at the header edge or the edge after it leaves the packet in the new time base (Dedispersion Engine Interface Specification, section 5.2). The compare expects that packet disabled, even in a stimulus marked as racing, and no test places a re-base there.
+24. The model looks up a header at the edge that takes it, while the engine looks up at the 2nd edge after it, so a restart at the header edge or the edge after it leaves the packet in the new time base (Dedispersion Engine Interface Specification, section 5.2). For a re-base, only the compare's search of racing orders explains this, and a stimulus without the race mark does not start it. For a falling enable no order explains it, because the engine sets H from the packet and judges it disabled at its verdict, while the compare expects H unset. Probes at the ports showed both cases, and no test places a restart there.
 25. The compare's windows accept a count or a cause at the edge of its event as well as at the edges of the Dedispersion Engine Interface Specification, section 11.1, except for the disabled count of the next item, and no test places a read, a counter clear or a W1C where those edges decide the outcome. The edges of section 11.1 were measured by probes at the ports, which are not kept, for P = 8, 16 and 32 with the verdict queue empty. No edge was measured behind a waiting packet, and the early commit and discarded counts of a falling enable were bounded to the restart edge or the next.
 26. A packet looked up in the old time base (Dedispersion Engine Interface Specification, section 5.2) and ending at or after the restart is counted as disabled at the edge after its last beat, while the model judges it at its hand-over, 5 edges later. A read of the disabled counter completing 2 to 5 edges after such a last beat, or a later read after a clear of it completing 1 to 5 edges after it, is reported as a false mismatch. Probes showed it, and no test reads or clears the counter there.
 27. Two window pushes of more than eight bins judged exactly two edges apart lose the missing count of the first push's never-opened bins, because the second restarts the bins' shared multiplier before the first push's second part is added. This was found by reading the RTL and was not run. Verdicts come that close only when the first push is a fill and the next packet already waits in the verdict queue, and no probe of the verdict timing has produced a waiting packet.
