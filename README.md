@@ -474,3 +474,4 @@ by a probe or by reasoning, with its reason.
 25. The compare's windows accept a count or a cause at the edge of its event as well as at the edges of the Dedispersion Engine Interface Specification, section 11.1, except for the disabled count of the next item, and no test places a read, a counter clear or a W1C where those edges decide the outcome. The edges of section 11.1 were measured by probes at the ports, which are not kept, for P = 8, 16 and 32 with the verdict queue empty. No edge was measured behind a waiting packet, and the early commit and discarded counts of a falling enable were bounded to the restart edge or the next.
 26. A packet looked up in the old time base (Dedispersion Engine Interface Specification, section 5.2) and ending at or after the restart is counted as disabled at the edge after its last beat, while the model judges it at its hand-over, 5 edges later. A read of the disabled counter completing 2 to 5 edges after such a last beat, or a later read after a clear of it completing 1 to 5 edges after it, is reported as a false mismatch. Probes showed it, and no test reads or clears the counter there.
 27. Two window pushes of more than eight bins judged exactly two edges apart lose the missing count of the first push's never-opened bins, because the second restarts the bins' shared multiplier before the first push's second part is added. This was found by reading the RTL and was not run. Verdicts come that close only when the first push is a fill and the next packet already waits in the verdict queue, and no probe of the verdict timing has produced a waiting packet.
+28. The run drains on quiet ports, so a stimulus with THRESH at its maximum and outputs still due at its end can reach the final dump while the sweep is still working. The compare then reports NEXT_OUTPUT as a mismatch. A probe with about 30 outputs left showed it.
